@@ -1,0 +1,507 @@
+Tresco-AMU design notes
+=======================
+
+Tresco-AMU sits beside one home slice. Requests enter through a credited
+ingress FIFO, are decoded and looked up in a 256-entry tag CAM, and take a
+request table entry until their response leaves. Requests to one line form a
+chain and issue in arrival order into a five-stage execute pipeline that
+reads and writes a 16 KB line store. Lines are held Unique, fetched from the
+home and given back through the coherent requester. Everything runs on one
+533 MHz clock (1.876 ns) with one reset.
+
+What the ports and registers do is given in the Tresco-AMU interface
+specification. These notes cover how we build it.
+
+Block diagram
+-------------
+
+::
+
+   fab_req ──► amu_ingress ──► amu_line_dir ───────────────────────────┐
+   (credits)   (FIFO, decode)  (tag CAM, line states, chains, evictor) │
+                    │                 │                                │
+                    ▼                 ▼                                ▼
+   fab_rsp ◄── amu_req_table ◄──► amu_exec ──► amu_line_store     amu_coh_req ◄──► home port
+               (entries, issue,   (E1..E5)     (1R1W, 8 banks,    (fetch slots,    REQ, WB, SRSP out
+                responses)           ▲          16-bit lanes)      fill buffers,   GNT, RSP, SNP in
+                    ▲                │                             writebacks,
+                    │           amu_fp_add                         snoops, drain)
+               amu_sync
+               (barriers, monitor)
+                    ▲
+   APB4 ──► amu_regs               amu_power_ctrl ──► one amu_clock_gate per unit
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - unit
+     - job
+     - state it owns
+   * - amu_pkg
+     - types, opcodes, status codes, flit structs, default sizes
+     - none
+   * - amu_ingress
+     - request credits, ingress FIFO, decode and error classification
+     - FIFO of 8 flits
+   * - amu_line_dir
+     - tag CAM, line states, chain head and tail per line, free-slot pool,
+       pins, evictor
+     - 256 line records
+   * - amu_req_table
+     - 128 entries, free list, payload and result RAMs, chain links, table
+       issue, parked waiters, response sender
+     - entry records
+   * - amu_exec
+     - line store read, lane forwarding, integer ALU, fill merge, line store
+       write, monitor notify
+     - pipeline registers
+   * - amu_fp_add
+     - three-stage FP32 and BF16 adder, round to nearest even
+     - pipeline registers
+   * - amu_line_store
+     - 256 x 512 RAM as 8 word banks of 256 x 64 with 16-bit lane masks
+     - line data
+   * - amu_coh_req
+     - home port, fetch slots, fill buffers, retry backoff, writebacks,
+       snoop handling, drain
+     - fetch slots, writeback ids, snoop queue
+   * - amu_sync
+     - 64 barriers and the 32-key wait monitor
+     - barrier and key records
+   * - amu_power_ctrl
+     - quiet counters, clock enable per unit, wake
+     - counters
+   * - amu_regs
+     - APB4 registers, error capture, interrupt
+     - configuration, error state
+   * - wrappers
+     - amu_ram_1r1w, amu_clock_gate, amu_reset_sync
+     - none
+
+Every size is a parameter of amu_top, so proofs and models can run small.
+FP_EN and SYNC_EN remove amu_fp_add and amu_sync. Their opcodes are then
+answered ERR_UNSUPPORTED by the ingress decode.
+
+Issue and pipeline
+------------------
+
+A request that hits a held line with an empty chain, and finds E1 free,
+issues straight from I2 without touching the payload RAM. This fast path sets
+the hit latency. Every other request appends to its line's chain and issues
+from the table in two stages. P1 picks a line from the registered ready
+vector (fills and snooped lines first, then round robin). P2 reads that line's
+head entry, drives the issue and advances the head. A line picked in two
+consecutive cycles takes its next head through a bypass, so one line can
+issue every cycle. P2 has priority for E1, and the fast path issues only in a
+cycle in which P2 does not.
+
+.. list-table:: Timing of a hit on the fast path
+   :header-rows: 1
+   :widths: 8 10 18 64
+
+   * - cycle
+     - stage
+     - unit
+     - work
+   * - 0
+     - port
+     - ingress
+     - flit valid on fab_req, captured in the head register (the FIFO is
+       bypassed when empty)
+   * - 1
+     - I1
+     - ingress, line_dir
+     - decode from the head register, CAM search of 256 tags, compare with
+       the allocation now in I2, pin the line
+   * - 2
+     - I2
+     - line_dir, req_table
+     - re-read the line record, allocate the entry, fast-path issue, append
+       or start a fetch
+   * - 3
+     - E1
+     - exec
+     - read one word bank, payload RAM read for a table-issued op
+   * - 4
+     - E2
+     - exec
+     - RAM data and payload arrive, lane forwarding, integer ALU, FP stage 1
+   * - 5
+     - E3
+     - exec, req_table
+     - completion with the old value, response flit registered, FP stage 2
+   * - 6
+     - port / E4
+     - req_table, exec
+     - fab_rsp valid, FP stage 3
+   * - 7
+     - E5
+     - exec
+     - line store write of the op's own lanes (a fill writes all 512 bits),
+       line event to the directory
+   * - 8
+     - retire
+     - exec
+     - retire register holds the E5 write for the op now in E2
+
+Pipeline rules:
+
+- Every op answers from E3 with its old value and writes in E5, so there is
+  one write and one completion per cycle and no write-port rule at issue.
+- The RAM returns old data when read and written at one address in the same
+  cycle. Forwarding is per 16-bit lane from E3, E4, E5 and the retire
+  register, youngest first. A 64-bit op may take its four lanes from four
+  places.
+- The integer ALU is a single-cycle loop through the forwarding mux (64-bit
+  add or compare, select, forward), the critical path of the block.
+- An op whose lanes overlap an FP add in E2 to E4 waits at issue until the sum
+  can be forwarded, so FP adds to one lane run one per three cycles.
+- A fill travels with the head op of its line. That op takes its word from
+  the fill buffer and no forward, and in E5 writes all 512 bits whatever it
+  did. No other op of the line issues before that write.
+- The read port serves op reads first. Victim reads and snoop-release reads
+  take cycles in which E1 needs no read, and a snoop read that has waited 4
+  cycles goes first.
+- A wait parks, and a write notifies the monitor, at the same stage and in
+  program order, so a write right behind a wait always wakes it.
+- Nothing in the pipeline waits for a response credit. Completions go to the
+  result RAM and the done queue.
+- The I1 compare with I2 keeps two back-to-back misses to one line from
+  taking two slots. A line matched in I1 or I2 is pinned, and I2 re-reads the
+  record because a fill, snoop or eviction may change it in between.
+- Head and tail of a chain are updated in one place. An append that meets the
+  issue of the last entry makes the new entry the head.
+
+Line states
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 48 34
+
+   * - state
+     - meaning
+     - leaves to
+   * - Invalid
+     - free slot
+     - Fetching on a miss
+   * - Fetching
+     - ReadUnique outstanding, in backoff, or waiting for a fetch slot
+     - Filling on Grant, Invalid on Grant with error
+   * - Filling
+     - Grant taken and GrantAck sent, data in the fill buffer or the
+       pipeline
+     - UniqueClean or UniqueDirty at the head op's E5 write
+   * - UniqueClean
+     - held, data in the line store, same as memory
+     - UniqueDirty on a write, Evicting when picked
+   * - UniqueDirty
+     - held, data in the line store, newer than memory
+     - Evicting when picked
+   * - Evicting
+     - WriteBack or Evict sent, data kept until WbAck
+     - Invalid on WbAck, or Fetching when its chain is not empty
+
+Beside the state each record has a pin (matched in I1 or I2), a closed flag
+(set by a snoop lookup), a use bit for the clock sweep, the chain head and
+tail, a count of ops in flight and a monitor key flag.
+
+- A line is ready when it is Filling with its fill not yet issued, or held
+  with data in the store, its chain is not empty and no snoop has closed it
+  (a closed line only issues the one op the snoop lets through).
+- A line is written only while Filling, UniqueClean or UniqueDirty.
+- The evictor starts at most one eviction per cycle while Invalid plus
+  Evicting lines are fewer than EVICT_LOW_WATER and a writeback id is free.
+  It picks by clock sweep a UniqueClean or UniqueDirty line that is not
+  pinned, not closed, with an empty chain, no op in flight and no monitor key.
+  The line is Evicting from the cycle it is picked. During a drain the low
+  water mark is ignored.
+- A miss that finds no Invalid slot waits in I2 for the next WbAck.
+- A request that hits an Evicting line chains on it, and the WbAck turns the
+  slot into a fetch of the same line.
+
+Coherent requester
+------------------
+
+- A fetch takes a fetch slot and sends ReadUnique in the same cycle. The slot
+  is freed in the cycle its Grant arrives. Lines waiting for a slot are served
+  in order.
+- Grant data goes to one of 4 fill buffers (one GNT credit each), and
+  GrantAck goes out on SRSP. The buffer is freed at the head op's E5 write.
+- Retry puts the slot in backoff for RETRY_BACKOFF cycles, then ReadUnique
+  goes out again with the same id.
+- WriteBack and Evict take one of 40 writeback ids after a victim read.
+  WbAck frees the id and the line slot.
+- A snoop looks up the CAM ahead of requests and closes its line. The release
+  waits for every op issued up to the close, reads the line if dirty, answers
+  and invalidates. A Filling line whose head op has not issued issues it with
+  the fill at top priority first. A held line with ops waiting and none in
+  flight lets its oldest op issue at top priority first.
+- The drain stops request credits, wakes every monitor key, answers waits
+  that would park with NOT_PARKED, evicts every line once its chain is done,
+  and reports done when the ingress holds all 8 credits with an empty FIFO
+  and no entry or line is in use.
+
+Synchronization engine and power
+--------------------------------
+
+- Barrier arrivals and APB setup go through one engine in order, so setup is
+  applied between arrivals.
+- Waiters are request table entries linked per key through the chain next
+  pointers. At most 96 are parked, so 32 entries stay free for other requests
+  and wakes.
+- The always-on part is the port valid and credit logic, the front buffers
+  of the request and snoop channels, the APB select decode and
+  amu_power_ctrl. Every other unit has its own amu_clock_gate, enabled from
+  the front buffer's registered valid in the cycle its first input arrives,
+  and for 32 quiet cycles after its last work.
+
+Unit interfaces
+---------------
+
+Types are from amu_pkg. Every unit also has ``clk_i`` and ``rst_ni``.
+
+.. list-table:: amu_ingress (parameters FP_EN, SYNC_EN)
+   :header-rows: 1
+   :widths: 24 8 24 44
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - link_up_i
+     - in
+     - logic
+     - credits are returned only while high
+   * - fab_req_valid_i, fab_req_flit_i, fab_req_credit_o
+     - in, in, out
+     - amu_req_flit_t
+     - request port
+   * - dec_valid_o, dec_req_o
+     - out
+     - amu_dec_req_t
+     - decoded FIFO head (CREDIT_RETURN never appears)
+   * - dec_ready_i
+     - in
+     - logic
+     - pop the head this cycle
+   * - drain_i
+     - in
+     - logic
+     - stop returning credits
+   * - credits_home_o
+     - out
+     - logic
+     - all 8 credits back and the FIFO empty
+
+.. list-table:: amu_line_dir and amu_req_table, as seen by amu_top
+   :header-rows: 1
+   :widths: 24 8 24 44
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - dec_valid_i, dec_req_i, dec_ready_o
+     - in, in, out
+     - amu_dec_req_t
+     - decoded requests
+   * - issue_o
+     - out
+     - amu_issue_t
+     - issue into E1, every valid beat is taken
+   * - payload_o
+     - out
+     - amu_payload_t
+     - operands of the table-issued op now in E2
+   * - cpl_i
+     - in
+     - amu_cpl_t
+     - completion from E3
+   * - line_evt_i
+     - in
+     - amu_line_evt_t
+     - line store write from E5
+   * - fetch_o
+     - out
+     - amu_fetch_req_t
+     - start a fetch, always accepted
+   * - grant_i
+     - in
+     - amu_grant_evt_t
+     - Grant taken into a fill buffer, or Grant with error
+   * - evict_o, evict_ready_i
+     - out, in
+     - amu_evict_req_t
+     - start a WriteBack or Evict
+   * - wb_ack_i
+     - in
+     - amu_wb_ack_evt_t
+     - WbAck for a slot
+   * - fab_rsp_valid_o, fab_rsp_flit_o, fab_rsp_credit_i
+     - out, out, in
+     - amu_rsp_flit_t
+     - response port, credits start at 0
+   * - err_evt_o
+     - out
+     - amu_err_evt_t
+     - one per error response as it leaves
+   * - idle_o
+     - out
+     - logic
+     - no entry in use and no line Fetching, Filling or Evicting
+
+.. list-table:: amu_exec (parameters FP_EN, LINES)
+   :header-rows: 1
+   :widths: 24 8 24 44
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - issue_i
+     - in
+     - amu_issue_t
+     - enters E1 at the end of the cycle
+   * - payload_i
+     - in
+     - amu_payload_t
+     - operands for a table-issued op in E2
+   * - cpl_o
+     - out
+     - amu_cpl_t
+     - completion in E3
+   * - line_evt_o
+     - out
+     - amu_line_evt_t
+     - line event in E5
+   * - ls_rd_*, ls_wr_*
+     - out, in
+     - slot_t, line data, lane mask
+     - line store read (one cycle) and write ports
+   * - fill_rd_idx_o, fill_rd_word_o, fill_rd_data_i
+     - out, out, in
+     - fill_idx_t, word_idx_t, data_t
+     - E2 word read from a fill buffer
+   * - fill_line_idx_o, fill_line_i
+     - out, in
+     - fill_idx_t, line_data_t
+     - E5 line read from a fill buffer
+   * - fill_release_o
+     - out
+     - amu_fill_release_t
+     - fill buffer free at E5
+   * - victim_req_i, victim_gnt_o, victim_data_o
+     - in, out, out
+     - amu_victim_req_t, amu_victim_data_t
+     - victim and snoop reads in free read cycles, data one cycle after the
+       grant
+
+.. list-table:: amu_coh_req (parameters LINES, FETCH_SLOTS, WB_IDS)
+   :header-rows: 1
+   :widths: 24 8 24 44
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - link_up_i
+     - in
+     - logic
+     - home credits are returned only while high
+   * - fetch_i, grant_o, evict_i, evict_ready_o, wb_ack_o
+     - both
+     - as the directory
+     - directory side
+   * - fill_rd_*, fill_line_*, fill_release_i
+     - both
+     - as exec
+     - fill buffer reads
+   * - victim_req_o, victim_gnt_i, victim_data_i
+     - both
+     - as exec
+     - victim reads
+   * - home_req_*, home_wb_*, home_srsp_*
+     - out, in (credit)
+     - home flits
+     - REQ, WB, SRSP channels
+   * - home_gnt_*, home_rsp_*, home_snp_*
+     - in, out (credit)
+     - home flits
+     - GNT, RSP, SNP channels
+   * - retry_backoff_i
+     - in
+     - backoff_t
+     - from RETRY_BACKOFF, never 0
+   * - proto_err_o
+     - out
+     - logic
+     - one pulse per protocol error
+   * - idle_o
+     - out
+     - logic
+     - nothing fetching or in writeback
+
+.. list-table:: amu_regs (parameters FP_EN, SYNC_EN), amu_line_store, wrappers
+   :header-rows: 1
+   :widths: 24 76
+
+   * - unit
+     - ports
+   * - amu_regs
+     - APB4 slave, err_evt_i, proto_err_i, idle_i, drain_done_i in.
+       retry_backoff_o, drain_o, idle_gate_en_o, irq_o out.
+   * - amu_line_store
+     - rd_en_i, rd_slot_i, rd_bank_en_i, rd_data_o (one cycle, old data on a
+       same-address write), wr_en_i, wr_slot_i, wr_lane_en_i, wr_data_i
+   * - amu_ram_1r1w
+     - DEPTH, WIDTH, LANE_W. One read port (registered) and one write port
+       with a lane mask. Tiles fakeregfile_128x64 macros in synthesis.
+   * - amu_reset_sync
+     - rst_ni in, rst_no out, released on the second clock edge
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - target
+     - how we meet it
+   * - hit within 6 cycles
+     - The fast path above, port to port in 6 cycles with no slack, from idle
+       too because a gated unit's enable rises with its first input. No stage
+       may grow.
+   * - one atomic per cycle to one line
+     - Two-stage issue with the head bypass, the single-cycle ALU loop with
+       lane forwarding, one entry, one completion and one response per cycle.
+       8 request credits cover the fabric's credit loop. FP adds to one lane
+       are held to one per 3 cycles by the adder.
+   * - 0.5 per cycle to cold lines, home at 60 cycles
+     - A fetch slot is busy about 62 cycles (ReadUnique out, 60 at the home,
+       Grant in), so 32 slots give 32 / 62 = 0.516 per cycle, 3 % above the
+       target. Each fetch needs an eviction. A writeback id is busy about 64
+       cycles (victim read, WriteBack out, 60 at the home, WbAck in), so 40
+       ids give 40 / 64 = 0.625 per cycle and are not the limit. At 0.516
+       evictions per cycle about 0.516 x 64 = 33 lines are Evicting, under
+       the 40 of EVICT_LOW_WATER. A cold op needs no RAM read (its word comes
+       from the fill buffer), so the read port carries 0.516 victim reads and
+       the write port 0.516 fills per cycle. Each home channel runs at about
+       half load. No cycle may be added between slot allocation, ReadUnique,
+       Grant and slot release.
+   * - under 5 % of flop-cycles with no traffic
+     - Only the always-on part is clocked when idle, which we estimate at
+       about 1 % of the flops.
+   * - snoop answered within 32 cycles
+     - Worst case about 18 cycles: capture and lookup 2, pick and issue of
+       the one forced op 2, E1 to E5 5, wait for the read port up to 4, read
+       1, answer registered and on the port 2, plus slack for the snoop
+       queue.
+
+Busy lines are bounded by the 128 entries plus the 40 lines in writeback, so
+with 256 lines there is always a line the evictor can take.
