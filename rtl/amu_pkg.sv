@@ -23,7 +23,7 @@ package amu_pkg;
   localparam int unsigned ENTRIES = 128;
   localparam int unsigned FETCH_SLOTS = 32;
   localparam int unsigned WB_IDS = 40;
-  localparam int unsigned FILL_BUFS = 4;
+  localparam int unsigned FILL_BUFS = 8;
   localparam int unsigned BARRIERS = 64;
   localparam int unsigned MONITOR_KEYS = 32;
   localparam int unsigned PARK_QUOTA = 96;
@@ -190,12 +190,12 @@ package amu_pkg;
 
   // LINE STATES
   typedef enum logic [2:0] {
-    LINE_INVALID       = 3'd0,
-    LINE_FETCHING      = 3'd1,
-    LINE_FILLING       = 3'd2,
-    LINE_UNIQUE_CLEAN  = 3'd3,
-    LINE_UNIQUE_DIRTY  = 3'd4,
-    LINE_EVICTING      = 3'd5
+    LINE_INVALID      = 3'd0,
+    LINE_FETCHING     = 3'd1,
+    LINE_FILLING      = 3'd2,
+    LINE_UNIQUE_CLEAN = 3'd3,
+    LINE_UNIQUE_DIRTY = 3'd4,
+    LINE_EVICTING     = 3'd5
   } amu_line_state_e;
 
   // DECODED REQUEST, ingress to I1
@@ -275,6 +275,12 @@ package amu_pkg;
     logic  valid;
     slot_t slot;
   } amu_wb_ack_evt_t;
+
+  // A line whose Grant had an error, so requests still queued for it fail
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line_addr;
+  } amu_fail_line_t;
 
   typedef struct packed {
     logic      valid;
