@@ -1,0 +1,581 @@
+// Execute pipeline: line store read, lane forwarding, integer ALU and line store write.
+module amu_exec
+  import amu_pkg::*;
+#(
+    parameter bit FP_EN = 1'b0,
+    // The package default is named on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned LINES = amu_pkg::LINES
+    /* verilator lint_on VARHIDDEN */
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  amu_issue_t                             issue_i,
+    input  amu_payload_t                           payload_i,
+    output amu_cpl_t                               cpl_o,
+    output amu_line_evt_t                          line_evt_o,
+    // LINE STORE
+    output logic                                   ls_rd_en_o,
+    output slot_t                                  ls_rd_slot_o,
+    output logic              [WORDS_PER_LINE-1:0] ls_rd_bank_en_o,
+    input  line_data_t                             ls_rd_data_i,
+    output logic                                   ls_wr_en_o,
+    output slot_t                                  ls_wr_slot_o,
+    output line_lane_mask_t                        ls_wr_lane_en_o,
+    output line_data_t                             ls_wr_data_o,
+    // FILL BUFFER
+    output fill_idx_t                              fill_rd_idx_o,
+    output word_idx_t                              fill_rd_word_o,
+    input  data_t                                  fill_rd_data_i,
+    output fill_idx_t                              fill_line_idx_o,
+    input  line_data_t                             fill_line_i,
+    output amu_fill_release_t                      fill_release_o,
+    // VICTIM READ
+    input  amu_victim_req_t                        victim_req_i,
+    output logic                                   victim_gnt_o,
+    output amu_victim_data_t                       victim_data_o
+);
+
+  `include "amu_assert.svh"
+
+  localparam int unsigned HALF_W = DATA_W / 2;
+
+  // STAGE TYPES
+  typedef struct packed {
+    entry_t       entry;
+    slot_t        slot;
+    word_idx_t    word;
+    lane_mask_t   lanes;
+    amu_opcode_e  opcode;
+    amu_size_e    size;
+    amu_status_e  status;
+    logic         from_table;
+    amu_payload_t payload;
+    logic         fill;
+    fill_idx_t    fill_idx;
+  } e1_t;
+
+  // Source of one lane of the old word, one-hot
+  typedef struct packed {
+    logic e3;
+    logic e4;
+    logic e5;
+    logic retire;
+    logic store;   // RAM, or the fill buffer for a fill op
+  } fwd_sel_t;
+
+  typedef struct packed {
+    logic swap;
+    logic cas;
+    logic add;
+    logic bit_and;
+    logic bit_or;
+    logic bit_xor;
+    logic minmax;
+    logic max;
+    logic signed_cmp;
+    logic wide;  // 64-bit operand
+    logic upper;  // 32-bit operand in lanes 3:2
+  } alu_op_t;
+
+  typedef struct packed {
+    entry_t                        entry;
+    slot_t                         slot;
+    word_idx_t                     word;
+    lane_mask_t                    lanes;
+    amu_opcode_e                   opcode;
+    amu_status_e                   status;
+    logic                          ok;
+    logic                          from_table;
+    amu_payload_t                  payload;
+    logic                          fill;
+    fill_idx_t                     fill_idx;
+    alu_op_t                       alu;
+    fwd_sel_t [LANES_PER_WORD-1:0] fwd;
+    logic [WORDS_PER_LINE-1:0]     bank;        // one-hot bank of the RAM read
+  } e2_t;
+
+  typedef struct packed {
+    entry_t        entry;
+    amu_opcode_e   opcode;
+    amu_rsp_flit_t rsp;
+  } cpl_stage_t;
+
+  // Result of an op on its way to the write, also a forwarding source
+  typedef struct packed {
+    slot_t      slot;
+    word_idx_t  word;
+    lane_mask_t lanes;
+    logic       fill;
+    fill_idx_t  fill_idx;
+    logic       modified;
+    data_t      result;
+  } wr_stage_t;
+
+  // PIPELINE REGISTERS
+  logic       e1_valid_q;
+  e1_t        e1_q;
+  logic       e2_valid_q;
+  e2_t        e2_d;
+  e2_t        e2_q;
+  logic       e3_valid_q;
+  logic       e3_ok_q;
+  cpl_stage_t e3_cpl_d;
+  cpl_stage_t e3_cpl_q;
+  wr_stage_t  e3_wr_d;
+  wr_stage_t  e3_wr_q;
+  logic       e4_valid_q;
+  wr_stage_t  e4_q;
+  logic       e5_valid_q;
+  wr_stage_t  e5_q;
+  data_t      retire_data_q;
+  logic       victim_valid_q;
+
+  // E1 ISSUE REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e1_valid_q <= 1'b0;
+    end else begin
+      e1_valid_q <= issue_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_i.valid) begin
+      e1_q.entry      <= issue_i.entry;
+      e1_q.slot       <= issue_i.slot;
+      e1_q.word       <= issue_i.word;
+      e1_q.lanes      <= issue_i.lanes;
+      e1_q.opcode     <= issue_i.opcode;
+      e1_q.size       <= issue_i.size;
+      e1_q.status     <= issue_i.status;
+      e1_q.from_table <= issue_i.from_table;
+      e1_q.payload    <= issue_i.payload;
+      e1_q.fill       <= issue_i.fill;
+      e1_q.fill_idx   <= issue_i.fill_idx;
+    end
+  end
+
+  // E1 LINE STORE READ
+  logic                      e1_ok;
+  logic                      e1_needs_read;
+  logic [WORDS_PER_LINE-1:0] e1_bank;
+
+  assign e1_ok = (e1_q.status == ST_OK);
+  assign e1_needs_read = e1_valid_q && e1_ok && !e1_q.fill;
+
+  // Victim reads take the cycles in which the op in E1 needs no read
+  assign victim_gnt_o = victim_req_i.valid && !e1_needs_read;
+
+  assign ls_rd_en_o = e1_needs_read || victim_gnt_o;
+  assign ls_rd_slot_o = e1_needs_read ? e1_q.slot : victim_req_i.slot;
+  assign e1_bank = WORDS_PER_LINE'(1) << e1_q.word;
+  assign ls_rd_bank_en_o = e1_needs_read ? e1_bank : '1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_valid_q <= 1'b0;
+    end else begin
+      victim_valid_q <= victim_gnt_o;
+    end
+  end
+
+  assign victim_data_o.valid = victim_valid_q;
+  assign victim_data_o.data  = ls_rd_data_i;
+
+  // E1 FORWARDING SELECT
+  // Hits are compared here on registered stage contents and the one-hot lane
+  // selects are registered, so the E2 mux adds no compare to the ALU loop.
+  // The ops now in E2, E3, E4 and E5 will sit in E3, E4, E5 and the retire
+  // register when this op reaches E2.
+  lane_mask_t hit_e2;
+  lane_mask_t hit_e3;
+  lane_mask_t hit_e4;
+  lane_mask_t hit_e5;
+
+  assign hit_e2 = (e2_valid_q && e2_q.ok && (e2_q.slot == e1_q.slot) && (e2_q.word == e1_q.word))
+      ? e2_q.lanes : '0;
+  assign hit_e3 = (e3_ok_q && (e3_wr_q.slot == e1_q.slot) && (e3_wr_q.word == e1_q.word))
+      ? e3_wr_q.lanes : '0;
+  assign hit_e4 = (e4_valid_q && (e4_q.slot == e1_q.slot) && (e4_q.word == e1_q.word))
+      ? e4_q.lanes : '0;
+  assign hit_e5 = (e5_valid_q && (e5_q.slot == e1_q.slot) && (e5_q.word == e1_q.word))
+      ? e5_q.lanes : '0;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES_PER_WORD; lane++) begin
+      logic take;
+      take = e1_needs_read && e1_q.lanes[lane];
+      e2_d.fwd[lane].e3 = take && hit_e2[lane];
+      e2_d.fwd[lane].e4 = take && !hit_e2[lane] && hit_e3[lane];
+      e2_d.fwd[lane].e5 = take && !hit_e2[lane] && !hit_e3[lane] && hit_e4[lane];
+      e2_d.fwd[lane].retire = take && !hit_e2[lane] && !hit_e3[lane] && !hit_e4[lane]
+          && hit_e5[lane];
+      e2_d.fwd[lane].store = !(take && (hit_e2[lane] || hit_e3[lane] || hit_e4[lane]
+          || hit_e5[lane]));
+    end
+  end
+
+  // E1 ALU DECODE
+  always_comb begin
+    e2_d.alu.swap       = (e1_q.opcode == OP_SWAP);
+    e2_d.alu.cas        = (e1_q.opcode == OP_CAS);
+    e2_d.alu.add        = (e1_q.opcode == OP_ADD);
+    e2_d.alu.bit_and    = (e1_q.opcode == OP_AND);
+    e2_d.alu.bit_or     = (e1_q.opcode == OP_OR);
+    e2_d.alu.bit_xor    = (e1_q.opcode == OP_XOR);
+    e2_d.alu.minmax     = (e1_q.opcode inside {OP_SMIN, OP_SMAX, OP_UMIN, OP_UMAX});
+    e2_d.alu.max        = (e1_q.opcode inside {OP_SMAX, OP_UMAX});
+    e2_d.alu.signed_cmp = (e1_q.opcode inside {OP_SMIN, OP_SMAX});
+    e2_d.alu.wide       = (e1_q.size == SIZE_8B);
+    e2_d.alu.upper      = e1_q.lanes[2];
+  end
+
+  always_comb begin
+    e2_d.entry      = e1_q.entry;
+    e2_d.slot       = e1_q.slot;
+    e2_d.word       = e1_q.word;
+    e2_d.lanes      = e1_q.lanes;
+    e2_d.opcode     = e1_q.opcode;
+    e2_d.status     = e1_q.status;
+    e2_d.ok         = e1_ok;
+    e2_d.from_table = e1_q.from_table;
+    e2_d.payload    = e1_q.payload;
+    e2_d.fill       = e1_q.fill;
+    e2_d.fill_idx   = e1_q.fill_idx;
+    e2_d.bank       = e1_needs_read ? e1_bank : '0;
+  end
+
+  // E2 REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e2_valid_q <= 1'b0;
+    end else begin
+      e2_valid_q <= e1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e1_valid_q) begin
+      e2_q <= e2_d;
+    end
+  end
+
+  // E2 OLD WORD
+  data_t store_word;
+  data_t old_word;
+
+  // Bank pick as an AND-OR on registered selects, to keep the RAM path short
+  always_comb begin
+    store_word = {DATA_W{e2_q.fill}} & fill_rd_data_i;
+    for (int bank = 0; bank < WORDS_PER_LINE; bank++) begin
+      store_word |= {DATA_W{e2_q.bank[bank]}} & ls_rd_data_i[bank*DATA_W+:DATA_W];
+    end
+  end
+
+  assign fill_rd_idx_o  = e2_q.fill_idx;
+  assign fill_rd_word_o = e2_q.word;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES_PER_WORD; lane++) begin
+      old_word[lane*LANE_W+:LANE_W] =
+          ({LANE_W{e2_q.fwd[lane].e3}} & e3_wr_q.result[lane*LANE_W+:LANE_W])
+          | ({LANE_W{e2_q.fwd[lane].e4}} & e4_q.result[lane*LANE_W+:LANE_W])
+          | ({LANE_W{e2_q.fwd[lane].e5}} & e5_q.result[lane*LANE_W+:LANE_W])
+          | ({LANE_W{e2_q.fwd[lane].retire}} & retire_data_q[lane*LANE_W+:LANE_W])
+          | ({LANE_W{e2_q.fwd[lane].store}} & store_word[lane*LANE_W+:LANE_W]);
+    end
+  end
+
+  // E2 OPERANDS
+  // A 32-bit operand is copied into both halves, so the ALU works on the
+  // half the lane mask names without shifting.
+  amu_payload_t payload;
+  data_t        operand;
+  data_t        compare_value;
+
+  assign payload = e2_q.from_table ? payload_i : e2_q.payload;
+  assign operand = e2_q.alu.wide ? payload.operand : {2{payload.operand[HALF_W-1:0]}};
+  assign compare_value = e2_q.alu.wide ? payload.compare : {2{payload.compare[HALF_W-1:0]}};
+
+  // E2 INTEGER ALU
+  // The spare bit between the halves is not part of the sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [DATA_W:0] sum_gap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  data_t            sum;
+  logic             low_ult;
+  logic             high_ult;
+  logic             low_lt;
+  logic             high_lt;
+  logic             high_same;
+  logic             wide_lt;
+  logic             low_match;
+  logic             high_match;
+  logic             cas_match;
+  logic             low_take_operand;
+  logic             high_take_operand;
+  logic             cas_fail;
+  data_t            take_operand_mask;
+  data_t            keep_old_mask;
+  data_t            alu_result;
+
+  // The add runs as one 65-bit sum with a spare bit between the halves. The
+  // spare bit is 1 for a 64-bit op to pass the carry and 0 for a 32-bit op
+  // to stop it, which keeps one carry chain on the forwarding loop.
+  assign sum_gap = {old_word[DATA_W-1:HALF_W], e2_q.alu.wide, old_word[HALF_W-1:0]}
+      + {operand[DATA_W-1:HALF_W], 1'b0, operand[HALF_W-1:0]};
+  assign sum = {sum_gap[DATA_W:HALF_W+1], sum_gap[HALF_W-1:0]};
+
+  // Compare old with operand per half, signed by the sign bits
+  assign low_ult = old_word[HALF_W-1:0] < operand[HALF_W-1:0];
+  assign high_ult = old_word[DATA_W-1:HALF_W] < operand[DATA_W-1:HALF_W];
+  assign low_lt = (e2_q.alu.signed_cmp && (old_word[HALF_W-1] != operand[HALF_W-1]))
+      ? old_word[HALF_W-1] : low_ult;
+  assign high_lt = (e2_q.alu.signed_cmp && (old_word[DATA_W-1] != operand[DATA_W-1]))
+      ? old_word[DATA_W-1] : high_ult;
+  assign high_same = old_word[DATA_W-1:HALF_W] == operand[DATA_W-1:HALF_W];
+  assign wide_lt = high_lt || (high_same && low_ult);
+
+  // Min takes the operand unless old is below it, max only if old is below it
+  assign low_take_operand = e2_q.alu.max == (e2_q.alu.wide ? wide_lt : low_lt);
+  assign high_take_operand = e2_q.alu.max == (e2_q.alu.wide ? wide_lt : high_lt);
+
+  assign low_match = old_word[HALF_W-1:0] == compare_value[HALF_W-1:0];
+  assign high_match = old_word[DATA_W-1:HALF_W] == compare_value[DATA_W-1:HALF_W];
+  assign cas_match = e2_q.alu.wide ? (low_match && high_match)
+      : (e2_q.alu.upper ? high_match : low_match);
+  assign cas_fail = e2_q.alu.cas && !cas_match;
+
+  assign take_operand_mask = {
+    {HALF_W{e2_q.alu.swap || (e2_q.alu.cas && cas_match)
+        || (e2_q.alu.minmax && high_take_operand)}},
+    {HALF_W{e2_q.alu.swap || (e2_q.alu.cas && cas_match) || (e2_q.alu.minmax && low_take_operand)}}
+  };
+  assign keep_old_mask = {
+    {HALF_W{cas_fail || (e2_q.alu.minmax && !high_take_operand)}},
+    {HALF_W{cas_fail || (e2_q.alu.minmax && !low_take_operand)}}
+  };
+
+  assign alu_result = (take_operand_mask & operand)
+      | (keep_old_mask & old_word)
+      | ({DATA_W{e2_q.alu.add}} & sum)
+      | ({DATA_W{e2_q.alu.bit_and}} & (old_word & operand))
+      | ({DATA_W{e2_q.alu.bit_or}} & (old_word | operand))
+      | ({DATA_W{e2_q.alu.bit_xor}} & (old_word ^ operand));
+
+  // E2 COMPLETION
+  // The old value of the op's own lanes, moved down to bit 0
+  function automatic data_t old_value(data_t word, lane_mask_t lanes);
+    data_t masked;
+    data_t value;
+    for (int lane = 0; lane < LANES_PER_WORD; lane++) begin
+      masked[lane*LANE_W+:LANE_W] = lanes[lane] ? word[lane*LANE_W+:LANE_W] : '0;
+    end
+    value = masked;
+    for (int lane = LANES_PER_WORD - 1; lane >= 0; lane--) begin
+      if (lanes[lane]) begin
+        value = masked >> (lane * LANE_W);
+      end
+    end
+    return value;
+  endfunction
+
+  always_comb begin
+    e3_cpl_d.entry   = e2_q.entry;
+    e3_cpl_d.opcode  = e2_q.opcode;
+    e3_cpl_d.rsp.src = payload.src;
+    e3_cpl_d.rsp.txn = payload.txn;
+    if (!e2_q.ok) begin
+      e3_cpl_d.rsp.status = e2_q.status;
+      e3_cpl_d.rsp.data   = '0;
+    end else begin
+      e3_cpl_d.rsp.status = cas_fail ? ST_CMP_FAIL : ST_OK;
+      e3_cpl_d.rsp.data   = old_value(old_word, e2_q.lanes);
+    end
+  end
+
+  // A failed compare-and-swap carries its old value as the result, so later
+  // ops may still forward from it.
+  always_comb begin
+    e3_wr_d.slot     = e2_q.slot;
+    e3_wr_d.word     = e2_q.word;
+    e3_wr_d.lanes    = e2_q.lanes;
+    e3_wr_d.fill     = e2_q.fill;
+    e3_wr_d.fill_idx = e2_q.fill_idx;
+    e3_wr_d.modified = !cas_fail;
+    e3_wr_d.result   = alu_result;
+  end
+
+  // E3 REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e3_valid_q <= 1'b0;
+      e3_ok_q    <= 1'b0;
+    end else begin
+      e3_valid_q <= e2_valid_q;
+      e3_ok_q    <= e2_valid_q && e2_q.ok;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e2_valid_q) begin
+      e3_cpl_q <= e3_cpl_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e2_valid_q && e2_q.ok) begin
+      e3_wr_q <= e3_wr_d;
+    end
+  end
+
+  assign cpl_o.valid  = e3_valid_q;
+  assign cpl_o.entry  = e3_cpl_q.entry;
+  assign cpl_o.opcode = e3_cpl_q.opcode;
+  assign cpl_o.rsp    = e3_cpl_q.rsp;
+
+  // E4 REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e4_valid_q <= 1'b0;
+    end else begin
+      e4_valid_q <= e3_ok_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e3_ok_q) begin
+      e4_q <= e3_wr_q;
+    end
+  end
+
+  // E5 REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e5_valid_q <= 1'b0;
+    end else begin
+      e5_valid_q <= e4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e4_valid_q) begin
+      e5_q <= e4_q;
+    end
+  end
+
+  // E5 LINE STORE WRITE
+  // A fill writes the whole line from the fill buffer with the op's new
+  // lanes merged, even when the op itself writes nothing.
+  line_lane_mask_t own_line_lanes;
+  line_lane_mask_t op_line_lanes;
+
+  assign own_line_lanes = line_lane_mask_t'(e5_q.lanes) << (e5_q.word * LANES_PER_WORD);
+  assign op_line_lanes  = e5_q.modified ? own_line_lanes : '0;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES_PER_LINE; lane++) begin
+      ls_wr_data_o[lane*LANE_W+:LANE_W] = op_line_lanes[lane]
+          ? e5_q.result[(lane%LANES_PER_WORD)*LANE_W+:LANE_W]
+          : fill_line_i[lane*LANE_W+:LANE_W];
+    end
+  end
+
+  assign ls_wr_en_o = e5_valid_q && (e5_q.fill || e5_q.modified);
+  assign ls_wr_slot_o = e5_q.slot;
+  assign ls_wr_lane_en_o = e5_q.fill ? '1 : op_line_lanes;
+
+  assign fill_line_idx_o = e5_q.fill_idx;
+  assign fill_release_o.valid = e5_valid_q && e5_q.fill;
+  assign fill_release_o.idx = e5_q.fill_idx;
+
+  assign line_evt_o.valid = e5_valid_q;
+  assign line_evt_o.slot = e5_q.slot;
+  assign line_evt_o.fill = e5_q.fill;
+  assign line_evt_o.modified = e5_q.modified;
+
+  // RETIRE REGISTER
+  // Holds the write of the last cycle for the op now in E2, whose read did
+  // not see it. Its lane selects were set while the write was in E5.
+  always_ff @(posedge clk_i) begin
+    if (e5_valid_q) begin
+      retire_data_q <= e5_q.result;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic issue_ok;
+  logic issue_int_op;
+  logic issue_lanes_legal;
+  logic fwd_one_hot;
+  logic victim_slot_busy;
+  logic e1_fill_conflict;
+
+  assign issue_ok = issue_i.valid && (issue_i.status == ST_OK);
+  assign issue_int_op = issue_i.opcode inside {OP_SWAP, OP_CAS, OP_ADD, OP_AND, OP_OR, OP_XOR,
+      OP_SMIN, OP_SMAX, OP_UMIN, OP_UMAX};
+
+  assign issue_lanes_legal = (issue_i.size == SIZE_8B) ? (issue_i.lanes == 4'b1111)
+      : ((issue_i.size == SIZE_4B) && (issue_i.lanes inside {4'b0011, 4'b1100}));
+
+  always_comb begin
+    fwd_one_hot = 1'b1;
+    for (int lane = 0; lane < LANES_PER_WORD; lane++) begin
+      fwd_one_hot &= $onehot(e2_q.fwd[lane]);
+    end
+  end
+
+  assign victim_slot_busy = (e1_valid_q && e1_ok && (e1_q.slot == victim_req_i.slot))
+      || (e2_valid_q && e2_q.ok && (e2_q.slot == victim_req_i.slot))
+      || (e3_ok_q && (e3_wr_q.slot == victim_req_i.slot))
+      || (e4_valid_q && (e4_q.slot == victim_req_i.slot))
+      || (e5_valid_q && (e5_q.slot == victim_req_i.slot));
+
+  // A fill op shares its line with no op in flight, in either order
+  assign e1_fill_conflict = e1_valid_q && e1_ok && (
+      (e2_valid_q && e2_q.ok && (e2_q.slot == e1_q.slot) && (e1_q.fill || e2_q.fill))
+      || (e3_ok_q && (e3_wr_q.slot == e1_q.slot) && (e1_q.fill || e3_wr_q.fill))
+      || (e4_valid_q && (e4_q.slot == e1_q.slot) && (e1_q.fill || e4_q.fill))
+      || (e5_valid_q && (e5_q.slot == e1_q.slot) && (e1_q.fill || e5_q.fill)));
+`endif
+
+  `AMU_ASSERT_KNOWN(IssueValidKnown, issue_i.valid)
+  `AMU_ASSERT(IssuePlaceKnown, issue_i.valid |-> !$isunknown({issue_i.slot, issue_i.word,
+                                                              issue_i.lanes}))
+  `AMU_ASSERT(IssueOpKnown, issue_i.valid |-> !$isunknown({issue_i.entry, issue_i.opcode,
+                                                           issue_i.size}))
+  `AMU_ASSERT(IssueModeKnown, issue_i.valid |-> !$isunknown({issue_i.status, issue_i.from_table,
+                                                             issue_i.fill}))
+  `AMU_ASSERT(IssueFillIdxKnown, issue_i.valid && issue_i.fill |-> !$isunknown(issue_i.fill_idx))
+  `AMU_ASSERT(IssueOpcodeBuilt, issue_ok |-> issue_int_op || (FP_EN && issue_i.opcode == OP_FADD))
+  `AMU_ASSERT(IssueIntLanes, issue_ok && issue_int_op |-> issue_lanes_legal)
+  `AMU_ASSERT(IssueErrorNoFill, issue_i.valid && (issue_i.status != ST_OK) |-> !issue_i.fill)
+  `AMU_ASSERT(IssueSlotInRange, issue_ok |-> ({1'b0, issue_i.slot} < (SLOT_W + 1)'(LINES)))
+  `AMU_ASSERT(FillNotForwarded, !e1_fill_conflict)
+  `AMU_ASSERT(FwdOneHot, e2_valid_q |-> fwd_one_hot)
+  `AMU_ASSERT_KNOWN(VictimReqKnown, victim_req_i.valid)
+  `AMU_ASSERT(VictimGntFree, victim_gnt_o |-> victim_req_i.valid && !e1_needs_read)
+  `AMU_ASSERT(VictimSlotIdle, victim_gnt_o |-> !victim_slot_busy)
+  `AMU_ASSERT(VictimSlotInRange,
+              victim_gnt_o |-> ({1'b0, victim_req_i.slot} < (SLOT_W + 1)'(LINES)))
+  `AMU_ASSERT_KNOWN(CplValidKnown, cpl_o.valid)
+  `AMU_ASSERT_KNOWN(WrEnKnown, ls_wr_en_o)
+  `AMU_ASSERT(WrOwnLanes, ls_wr_en_o && !e5_q.fill |-> ls_wr_lane_en_o == own_line_lanes)
+  `AMU_ASSERT(WrFillWhole, ls_wr_en_o && e5_q.fill |-> (&ls_wr_lane_en_o))
+  `AMU_ASSERT(WrWithLineEvt, ls_wr_en_o |-> line_evt_o.valid)
+  `AMU_ASSERT(FillReleaseWithEvt, fill_release_o.valid |-> line_evt_o.valid && line_evt_o.fill)
+  `AMU_ASSERT(CmpFailOnlyCas,
+              cpl_o.valid && (cpl_o.rsp.status == ST_CMP_FAIL) |-> cpl_o.opcode == OP_CAS)
+
+  // COVERAGE
+  `AMU_COVER(FwdFromE3, e2_valid_q && e2_q.fwd[0].e3)
+  `AMU_COVER(FwdFromE4, e2_valid_q && e2_q.fwd[0].e4)
+  `AMU_COVER(FwdFromE5, e2_valid_q && e2_q.fwd[0].e5)
+  `AMU_COVER(FwdFromRetire, e2_valid_q && e2_q.fwd[0].retire)
+  `AMU_COVER(FwdMixedSources, e2_valid_q && e2_q.fwd[0].e3 && e2_q.fwd[3].retire)
+  `AMU_COVER(FillCasFail, e5_valid_q && e5_q.fill && !e5_q.modified)
+  `AMU_COVER(VictimRead, victim_gnt_o)
+
+endmodule
