@@ -1,0 +1,224 @@
+// APB4 configuration, status and error registers.
+module amu_regs
+  import amu_pkg::*;
+#(
+    parameter bit FP_EN   = 1'b0,
+    parameter bit SYNC_EN = 1'b0
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic         [APB_ADDR_W-1:0] apb_paddr_i,
+    input  logic                          apb_psel_i,
+    input  logic                          apb_penable_i,
+    input  logic                          apb_pwrite_i,
+    input  logic         [APB_DATA_W-1:0] apb_pwdata_i,
+    // Every write is a full word and no access is refused by protection.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [           3:0] apb_pstrb_i,
+    input  logic         [           2:0] apb_pprot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         [APB_DATA_W-1:0] apb_prdata_o,
+    output logic                          apb_pready_o,
+    output logic                          apb_pslverr_o,
+    input  amu_err_evt_t                  err_evt_i,
+    input  logic                          proto_err_i,
+    input  logic                          idle_i,
+    input  logic                          drain_done_i,
+    output backoff_t                      retry_backoff_o,
+    output logic                          drain_o,
+    output logic                          idle_gate_en_o,
+    output logic                          irq_o
+);
+
+  `include "amu_assert.svh"
+
+  typedef logic [ERR_BITS-1:0] err_bits_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic [6:0]  reserved;
+    amu_status_e status;
+    amu_opcode_e opcode;
+    txn_t        txn;
+    src_t        src;
+  } err_capture_t;
+
+  // STATE
+  logic                          ready_q;
+  logic                          drain_q;
+  logic                          idle_gate_en_q;
+  backoff_t                      backoff_q;
+  err_bits_t                     err_status_q;
+  err_bits_t                     err_status_d;
+  err_bits_t                     err_irq_en_q;
+  err_bits_t                     err_irq_en_d;
+  err_capture_t                  capture_q;
+  err_capture_t                  capture_d;
+  logic                          irq_q;
+  logic         [APB_DATA_W-1:0] rdata_q;
+  logic                          slverr_q;
+
+  // ACCESS DECODE
+  // A transfer completes in its first access cycle once the reset has released.
+  logic                          access;
+  logic                          write;
+  logic                          mapped;
+  logic         [APB_DATA_W-1:0] rdata;
+
+  assign access = apb_psel_i && apb_penable_i && ready_q;
+  assign write  = access && apb_pwrite_i;
+
+  always_comb begin
+    mapped = 1'b1;
+    rdata  = '0;
+    unique case (apb_paddr_i)
+      REG_ID: rdata = AMU_ID_VALUE;
+      REG_FEATURE: rdata = APB_DATA_W'({SYNC_EN, FP_EN});
+      REG_CTRL: rdata = APB_DATA_W'({idle_gate_en_q, drain_q});
+      REG_STATUS: rdata = APB_DATA_W'({idle_i, drain_done_i});
+      REG_RETRY_BACKOFF: rdata = APB_DATA_W'(backoff_q);
+      REG_ERR_STATUS: rdata = APB_DATA_W'(err_status_q);
+      REG_ERR_IRQ_EN: rdata = APB_DATA_W'(err_irq_en_q);
+      REG_ERR_CAPTURE: rdata = capture_q;
+      // Barrier registers read as zero until the synchronization engine is built.
+      REG_BAR_SELECT, REG_BAR_CONFIG, REG_BAR_GEN, REG_BAR_STATUS: rdata = '0;
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  // Read data and PSLVERR are registered while the transfer waits for its
+  // access cycle, and are zero outside a transfer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q  <= 1'b0;
+      rdata_q  <= '0;
+      slverr_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+      if (apb_psel_i && !access) begin
+        rdata_q  <= apb_pwrite_i ? '0 : rdata;
+        slverr_q <= !mapped;
+      end else begin
+        rdata_q  <= '0;
+        slverr_q <= 1'b0;
+      end
+    end
+  end
+
+  assign apb_prdata_o  = rdata_q;
+  assign apb_pready_o  = ready_q;
+  assign apb_pslverr_o = slverr_q;
+
+  // CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q        <= 1'b0;
+      idle_gate_en_q <= 1'b1;
+      backoff_q      <= backoff_t'(RETRY_BACKOFF_RESET);
+    end else if (write) begin
+      if (apb_paddr_i == REG_CTRL) begin
+        drain_q        <= drain_q || apb_pwdata_i[0];
+        idle_gate_en_q <= apb_pwdata_i[1];
+      end
+      if (apb_paddr_i == REG_RETRY_BACKOFF) begin
+        backoff_q <= apb_pwdata_i[BACKOFF_W-1:0];
+      end
+    end
+  end
+
+  // A backoff of zero behaves as one cycle.
+  assign retry_backoff_o = (backoff_q == '0) ? backoff_t'(1) : backoff_q;
+  assign drain_o = drain_q;
+  assign idle_gate_en_o = idle_gate_en_q;
+
+  // ERROR STATUS
+  err_bits_t err_set;
+  err_bits_t err_clear;
+  err_bits_t err_kept;
+
+  always_comb begin
+    err_set = '0;
+    if (err_evt_i.valid) begin
+      unique case (err_evt_i.status)
+        ST_ERR_OPCODE: err_set[ERR_BIT_OPCODE] = 1'b1;
+        ST_ERR_SIZE: err_set[ERR_BIT_SIZE] = 1'b1;
+        ST_ERR_ALIGN: err_set[ERR_BIT_ALIGN] = 1'b1;
+        ST_ERR_UNSUPPORTED: err_set[ERR_BIT_UNSUPPORTED] = 1'b1;
+        ST_ERR_BARRIER: err_set[ERR_BIT_BARRIER] = 1'b1;
+        ST_ERR_FETCH: err_set[ERR_BIT_FETCH] = 1'b1;
+        default: ;
+      endcase
+    end
+    err_set[ERR_BIT_PROTOCOL] = proto_err_i;
+  end
+
+  // A new error wins over a write-one-to-clear of its bit in the same cycle.
+  assign err_clear = (write && (apb_paddr_i == REG_ERR_STATUS)) ? apb_pwdata_i[ERR_BITS-1:0] : '0;
+  assign err_kept = err_status_q & ~err_clear;
+  assign err_status_d = err_kept | err_set;
+
+  assign err_irq_en_d = (write && (apb_paddr_i == REG_ERR_IRQ_EN)) ?
+      apb_pwdata_i[ERR_BITS-1:0] : err_irq_en_q;
+
+  // The capture is freed when the status is all zero, including a clear in
+  // this cycle, so an error arriving with that clear is captured.
+  always_comb begin
+    capture_d = capture_q;
+    if (err_kept == '0) begin
+      capture_d = '0;
+    end
+    if (err_evt_i.valid && !capture_d.valid) begin
+      capture_d.valid  = 1'b1;
+      capture_d.status = err_evt_i.status;
+      capture_d.opcode = err_evt_i.opcode;
+      capture_d.txn    = err_evt_i.txn;
+      capture_d.src    = err_evt_i.src;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_status_q <= '0;
+      err_irq_en_q <= '0;
+      capture_q    <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      err_status_q <= err_status_d;
+      err_irq_en_q <= err_irq_en_d;
+      capture_q    <= capture_d;
+      irq_q        <= |(err_status_d & err_irq_en_d);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // ASSERTIONS
+  // APB4 master rules
+  `AMU_ASSERT_KNOWN(PselKnown, apb_psel_i)
+  `AMU_ASSERT(ControlKnown, apb_psel_i |-> !$isunknown({apb_penable_i, apb_pwrite_i, apb_paddr_i}))
+  `AMU_ASSERT(WdataKnown, apb_psel_i && apb_pwrite_i |-> !$isunknown(apb_pwdata_i))
+  `AMU_ASSERT(EnableNeedsSelect, apb_penable_i |-> apb_psel_i)
+  `AMU_ASSERT(SetupThenAccess, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
+  `AMU_ASSERT(AccessAfterSetup, apb_psel_i && apb_penable_i |-> $past(apb_psel_i))
+  `AMU_ASSERT(EnableDropsAfterAccess,
+              apb_psel_i && apb_penable_i && apb_pready_o |=> !apb_penable_i)
+  // Address, direction and write data hold from setup to the end of the access.
+  logic open_transfer;
+  assign open_transfer = apb_psel_i && !(apb_penable_i && apb_pready_o);
+  `AMU_ASSERT(AddrStable, open_transfer |=> $stable(apb_paddr_i))
+  `AMU_ASSERT(WriteStable, open_transfer |=> $stable(apb_pwrite_i))
+  `AMU_ASSERT(WdataStable, open_transfer && apb_pwrite_i |=> $stable(apb_pwdata_i))
+
+  // Register invariants
+  `AMU_ASSERT(ReadyStaysHigh, apb_pready_o |=> apb_pready_o)
+  `AMU_ASSERT(ErrEventIsError, err_evt_i.valid |-> |err_set[ERR_BIT_FETCH:ERR_BIT_OPCODE])
+  `AMU_ASSERT(CaptureHasStatus, capture_q.valid |-> (err_status_q != '0))
+  `AMU_ASSERT(IrqFollowsStatus, irq_o == |(err_status_q & err_irq_en_q))
+  `AMU_ASSERT(DrainSticky, drain_o |=> drain_o)
+  `AMU_ASSERT_KNOWN(IrqKnown, irq_o)
+  `AMU_ASSERT_KNOWN(PreadyKnown, apb_pready_o)
+
+  `AMU_COVER(ErrorWithClear, err_evt_i.valid && (err_clear != '0))
+  `AMU_COVER(SlaveError, apb_pslverr_o && apb_psel_i && apb_penable_i)
+
+endmodule
