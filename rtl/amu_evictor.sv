@@ -1,0 +1,122 @@
+// Clock-sweep victim choice over a window of lines per cycle, checked again before it is sent.
+module amu_evictor
+  import amu_pkg::*;
+#(
+    // The package default is named on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned LINES  = amu_pkg::LINES,
+    /* verilator lint_on VARHIDDEN */
+    parameter int unsigned WINDOW = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic run_i,  // Invalid plus Evicting below the low-water mark
+    input logic [LINES-1:0] evict_ok_i,  // held, idle, unpinned, empty chain
+    input logic [LINES-1:0] use_i,
+    input logic [LINES-1:0] dirty_i,
+    input line_addr_t tag_i[LINES],
+    input logic i1_valid_i,
+    input line_addr_t i1_line_i,
+    input logic evict_ready_i,
+    output logic [LINES-1:0] use_clear_o,
+    output amu_evict_req_t evict_o  // the line is Evicting from this cycle
+);
+
+  `include "amu_assert.svh"
+
+  localparam int unsigned WIN = (WINDOW < LINES) ? WINDOW : LINES;
+  localparam int unsigned WINDOWS = LINES / WIN;
+  localparam int unsigned SLOT_IW = $clog2(LINES);
+  localparam int unsigned WIN_IW = $clog2(WIN);
+  localparam int unsigned PTR_W = (WINDOWS > 1) ? $clog2(WINDOWS) : 1;
+
+  typedef logic [SLOT_IW-1:0] slot_idx_t;
+  typedef logic [WIN_IW-1:0] win_idx_t;
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  if (WIN * WINDOWS != LINES || (WIN & (WIN - 1)) != 0) begin : g_window_check
+    $error("amu_evictor WINDOW must be a power of two dividing LINES");
+  end
+
+  // STAGE A SWEEP
+  ptr_t                 ptr_q;
+  logic                 sweep;
+  slot_idx_t            win_base;
+  logic       [WIN-1:0] cand;
+  logic       [WIN-1:0] cand_first;
+  win_idx_t             cand_idx;
+  slot_idx_t            cand_slot;
+
+  logic                 hold_valid_q;
+  slot_idx_t            hold_slot_q;
+  line_addr_t           hold_tag_q;
+
+  assign sweep = run_i && evict_ready_i;
+
+  if (WINDOWS > 1) begin : g_base
+    assign win_base = {ptr_q, win_idx_t'(0)};
+  end else begin : g_one_window
+    assign win_base = '0;
+  end
+
+  // A line with its use bit set is passed over once, and the bit is cleared.
+  always_comb begin
+    for (int k = 0; k < WIN; k++) begin
+      cand[k] = evict_ok_i[win_base+slot_idx_t'(k)] && !use_i[win_base+slot_idx_t'(k)]
+          && !(hold_valid_q && (hold_slot_q == win_base + slot_idx_t'(k)));
+    end
+    cand_first = cand & ~(cand - WIN'(1));
+    cand_idx   = '0;
+    for (int b = 0; b < WIN_IW; b++) begin
+      logic [WIN-1:0] sel;
+      for (int k = 0; k < WIN; k++) begin
+        sel[k] = cand_first[k] && ((k >> b) & 1) == 1;
+      end
+      cand_idx[b] = |sel;
+    end
+    cand_slot = win_base + slot_idx_t'(cand_idx);
+  end
+
+  assign use_clear_o = sweep ? ((LINES'({WIN{1'b1}}) << win_base) & evict_ok_i & use_i) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ptr_q        <= '0;
+      hold_valid_q <= 1'b0;
+      hold_slot_q  <= '0;
+      hold_tag_q   <= '0;
+    end else begin
+      if (sweep && WINDOWS > 1) begin
+        ptr_q <= ptr_q + ptr_t'(1);
+      end
+      hold_valid_q <= sweep && (|cand);
+      if (sweep && (|cand)) begin
+        hold_slot_q <= cand_slot;
+        hold_tag_q  <= tag_i[cand_slot];
+      end
+    end
+  end
+
+  // STAGE B CHECK AND SEND
+  // The candidate is checked against this cycle's records and against the
+  // request now in I1, which pins its line.
+  always_comb begin
+    evict_o = '0;
+    evict_o.valid     = hold_valid_q && run_i && evict_ready_i && evict_ok_i[hold_slot_q]
+        && !(i1_valid_i && (i1_line_i == hold_tag_q));
+    evict_o.slot = slot_t'(hold_slot_q);
+    evict_o.line_addr = hold_tag_q;
+    evict_o.dirty = dirty_i[hold_slot_q];
+  end
+
+  // ASSERTIONS
+  `AMU_ASSERT(EvictOneHotPick, $onehot0(cand_first))
+  `AMU_ASSERT(EvictCandidateIdle, evict_o.valid |-> evict_ok_i[hold_slot_q])
+  `AMU_ASSERT(EvictOnlyWhenReady, evict_o.valid |-> evict_ready_i && run_i)
+  `AMU_ASSERT(EvictNotInI1, evict_o.valid && i1_valid_i |-> i1_line_i != evict_o.line_addr)
+  `AMU_ASSERT_KNOWN(EvictValidKnown, evict_o.valid)
+
+  `AMU_COVER(EvictSent, evict_o.valid)
+  `AMU_COVER(EvictDropped, hold_valid_q && !evict_o.valid)
+
+endmodule

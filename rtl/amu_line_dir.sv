@@ -1,0 +1,753 @@
+// Line directory with the tag CAM, the line records, request intake and the chain issue stage.
+module amu_line_dir
+  import amu_pkg::*;
+#(
+    // The package defaults are named on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned LINES = amu_pkg::LINES,
+    parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER
+    /* verilator lint_on VARHIDDEN */
+) (
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    // REQUEST INTAKE
+    input  logic            dec_valid_i,
+    input  amu_dec_req_t    dec_req_i,
+    output logic            dec_ready_o,
+    // ENTRY ALLOCATION
+    input  logic            entry_avail_i,   // one entry free
+    input  logic            entry_avail2_i,  // two entries free
+    input  entry_t          alloc_entry_i,
+    output logic            alloc_o,
+    output amu_issue_t      alloc_issue_o,
+    output logic            link_o,
+    output entry_t          link_prev_o,
+    // HEAD READ
+    output entry_t          head_entry_o,
+    input  amu_issue_t      head_issue_i,
+    input  entry_t          head_next_i,
+    // EXECUTE
+    output amu_issue_t      issue_o,
+    input  amu_line_evt_t   line_evt_i,
+    // COHERENT REQUESTER
+    output amu_fetch_req_t  fetch_o,
+    input  amu_grant_evt_t  grant_i,
+    output amu_fail_line_t  fail_line_o,
+    output amu_evict_req_t  evict_o,
+    input  logic            evict_ready_i,
+    input  amu_wb_ack_evt_t wb_ack_i,
+    // STATUS
+    output logic            busy_o,
+    output logic            held_o
+);
+
+  `include "amu_assert.svh"
+
+  localparam int unsigned SLOT_IW = $clog2(LINES);
+  localparam int unsigned COUNT_W = $clog2(LINES + 1);
+  localparam int unsigned STAGES = 5;  // E1 to E5
+
+  typedef logic [SLOT_IW-1:0] slot_idx_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // PARAMETER CHECKS
+  if (LINES < 8 || LINES > amu_pkg::LINES || (LINES & (LINES - 1)) != 0) begin : g_lines_check
+    $error("amu_line_dir LINES must be a power of two from 8 to %0d", amu_pkg::LINES);
+  end
+  if (EVICT_LOW_WATER < 2 || EVICT_LOW_WATER > LINES / 2) begin : g_water_check
+    $error("amu_line_dir EVICT_LOW_WATER must be from 2 to LINES/2");
+  end
+
+  function automatic logic [LINES-1:0] slot_bit(input logic valid, input slot_idx_t idx);
+    return valid ? (LINES)'(1) << idx : '0;
+  endfunction
+
+  // Log-depth search for the lowest set bit.
+  function automatic logic [LINES-1:0] first_one(input logic [LINES-1:0] vec);
+    logic [LINES-1:0] below;
+    below = vec;
+    for (int shift = 1; shift < LINES; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return vec & ~(below << 1);
+  endfunction
+
+  function automatic slot_idx_t encode(input logic [LINES-1:0] onehot);
+    slot_idx_t             idx;
+    logic      [LINES-1:0] sel;
+    for (int b = 0; b < SLOT_IW; b++) begin
+      for (int s = 0; s < LINES; s++) begin
+        sel[s] = onehot[s] && ((s >> b) & 1) == 1;
+      end
+      idx[b] = |sel;
+    end
+    return idx;
+  endfunction
+
+  function automatic logic is_held(input amu_line_state_e state);
+    return (state == LINE_UNIQUE_CLEAN) || (state == LINE_UNIQUE_DIRTY);
+  endfunction
+
+  // LINE RECORDS
+  // Closed lines come from snoops, which this build does not take yet. The
+  // flag is kept so that intake and issue already treat a closed line as not
+  // held.
+  amu_line_state_e state_q[LINES];
+  amu_line_state_e state_d[LINES];
+  line_addr_t tag_q[LINES];
+  entry_t head_q[LINES];
+  entry_t head_d[LINES];
+  entry_t tail_q[LINES];
+  entry_t tail_d[LINES];
+  fill_idx_t fill_idx_q[LINES];
+  fill_idx_t fill_idx_d[LINES];
+  logic [LINES-1:0] nonempty_q;
+  logic [LINES-1:0] nonempty_d;
+  logic [LINES-1:0] single_q;  // exactly one entry in the chain
+  logic [LINES-1:0] single_d;
+  logic [LINES-1:0] use_q;
+  logic [LINES-1:0] use_d;
+  logic [LINES-1:0] closed_q;
+  logic [LINES-1:0] closed_d;
+  logic [LINES-1:0] failed_q;  // Grant with error, entries answered ST_ERR_FETCH
+  logic [LINES-1:0] failed_d;
+  logic [LINES-1:0] fill_sent_q;  // head op of the fill has issued
+  logic [LINES-1:0] fill_sent_d;
+  logic [LINES-1:0] ready_q;
+  logic [LINES-1:0] ready_d;
+  logic [LINES-1:0] fill_ready_q;
+  logic [LINES-1:0] fill_ready_d;
+
+  // Decode errors wait in a chain of their own when E1 is taken.
+  entry_t err_head_q;
+  entry_t err_head_d;
+  entry_t err_tail_q;
+  entry_t err_tail_d;
+  logic err_nonempty_q;
+  logic err_nonempty_d;
+  logic err_single_q;
+  logic err_single_d;
+  logic err_ready_q;
+  logic err_ready_d;
+
+  // Slot allocation and eviction bookkeeping
+  logic alloc_avail_q;
+  logic alloc_avail_d;
+  slot_idx_t alloc_slot_q;
+  slot_idx_t alloc_slot_d;
+  count_t spare_q;  // Invalid plus Evicting slots
+  count_t spare_d;
+  logic refetch_valid_q;
+  logic refetch_valid_d;
+  slot_idx_t refetch_slot_q;
+  slot_idx_t refetch_slot_d;
+
+  // Line ops in E1 to E5
+  logic [STAGES-1:0] shadow_valid_q;
+  slot_idx_t shadow_slot_q[STAGES];
+
+  logic busy_q;
+  logic held_q;
+
+  // ISSUE PICK (P1)
+  logic [LINES-1:0] pick_oh;
+  logic pick_err;
+  logic p2_valid;
+  logic p2_err;
+  slot_t p2_slot_full;
+  slot_idx_t p2_slot;
+
+  amu_issue_pick #(
+      .LINES(LINES)
+  ) u_issue_pick (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ready_i    (ready_q),
+      .fill_i     (fill_ready_q),
+      .err_ready_i(err_ready_q),
+      .pick_oh_o  (pick_oh),
+      .pick_err_o (pick_err),
+      .p2_valid_o (p2_valid),
+      .p2_err_o   (p2_err),
+      .p2_slot_o  (p2_slot_full)
+  );
+
+  assign p2_slot = slot_idx_t'(p2_slot_full);
+
+  // I1 CAM SEARCH
+  logic       [LINES-1:0] line_valid;
+  logic       [LINES-1:0] cam_hit;
+  logic                   i1_same_as_i2;
+  logic                   i1_hit;
+  slot_idx_t              i1_slot;
+  amu_issue_t             i1_issue;
+  logic                   i1_take;
+
+  // I2 registers
+  logic                   i2_valid_q;
+  logic                   i2_hit_q;
+  slot_idx_t              i2_slot_q;
+  line_addr_t             i2_line_q;
+  amu_issue_t             i2_issue_q;
+
+  // I2 decisions
+  logic                   i2_is_err;
+  logic                   i2_match;
+  logic                   i2_fast;
+  logic                   i2_append;
+  logic                   i2_err_append;
+  logic                   i2_miss;
+  logic                   i2_alloc;
+  logic                   i2_stall;
+  logic                   i2_go;
+  slot_idx_t              i2_res_slot;
+  logic       [LINES-1:0] i2_pin;
+
+  // A failed line no longer matches, so new requests fetch it again.
+  always_comb begin
+    for (int s = 0; s < LINES; s++) begin
+      line_valid[s] = (state_q[s] != LINE_INVALID) && !failed_q[s];
+      cam_hit[s] = line_valid[s] && (tag_q[s] == dec_req_i.line_addr);
+    end
+  end
+
+  // Two back-to-back misses to one line must share the slot that I2 is taking now.
+  assign i1_same_as_i2 = i2_valid_q && !i2_is_err && (i2_line_q == dec_req_i.line_addr);
+  assign i1_hit = i1_same_as_i2 || (|cam_hit);
+  assign i1_slot = i1_same_as_i2 ? i2_res_slot : encode(cam_hit);
+
+  always_comb begin
+    i1_issue = '0;
+    i1_issue.valid = 1'b1;
+    i1_issue.word = dec_req_i.word;
+    i1_issue.lanes = dec_req_i.lanes;
+    i1_issue.opcode = dec_req_i.flit.opcode;
+    i1_issue.size = dec_req_i.flit.size;
+    i1_issue.status = dec_req_i.status;
+    i1_issue.payload = '{
+        src: dec_req_i.flit.src,
+        txn: dec_req_i.flit.txn,
+        operand: dec_req_i.flit.data,
+        compare: dec_req_i.flit.compare
+    };
+  end
+
+  // An I2 request keeps its entry reserved, so intake needs a second free one.
+  assign dec_ready_o = (!i2_valid_q || !i2_stall) && (i2_valid_q ? entry_avail2_i : entry_avail_i);
+  assign i1_take = dec_valid_i && dec_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      i2_valid_q <= 1'b0;
+      i2_hit_q   <= 1'b0;
+      i2_slot_q  <= '0;
+      i2_line_q  <= '0;
+      i2_issue_q <= '0;
+    end else if (i1_take) begin
+      i2_valid_q <= 1'b1;
+      i2_hit_q   <= i1_hit;
+      i2_slot_q  <= i1_slot;
+      i2_line_q  <= dec_req_i.line_addr;
+      i2_issue_q <= i1_issue;
+    end else if (i2_go) begin
+      i2_valid_q <= 1'b0;
+    end
+  end
+
+  // I2 RE-READ AND DECISION
+  // The record is read again because a grant, WbAck or eviction may have
+  // changed it since the search.
+  assign i2_is_err = i2_issue_q.status != ST_OK;
+  assign i2_match  = i2_hit_q && line_valid[i2_slot_q];
+
+  always_comb begin
+    i2_fast = 1'b0;
+    if (i2_valid_q && !p2_valid) begin
+      i2_fast = i2_is_err || (i2_match && is_held(state_q[i2_slot_q]) && !nonempty_q[i2_slot_q] &&
+                              !closed_q[i2_slot_q]);
+    end
+  end
+
+  assign i2_append = i2_valid_q && !i2_is_err && i2_match && !i2_fast;
+  assign i2_err_append = i2_valid_q && i2_is_err && !i2_fast;
+  assign i2_miss = i2_valid_q && !i2_is_err && !i2_match;
+
+  // A pending refetch owns the fetch port this cycle, so a miss waits.
+  assign i2_alloc = i2_miss && alloc_avail_q && !refetch_valid_q;
+  assign i2_stall = i2_miss && !i2_alloc;
+  assign i2_go = i2_valid_q && !i2_stall;
+  assign i2_res_slot = i2_match ? i2_slot_q : alloc_slot_q;
+  assign i2_pin = slot_bit(i2_valid_q && !i2_is_err && i2_hit_q, i2_slot_q);
+
+  assign alloc_o = i2_go;
+  always_comb begin
+    alloc_issue_o       = i2_issue_q;
+    alloc_issue_o.entry = alloc_entry_i;
+  end
+
+  assign link_o = (i2_append && nonempty_q[i2_slot_q]) || (i2_err_append && err_nonempty_q);
+  assign link_prev_o = i2_is_err ? err_tail_q : tail_q[i2_slot_q];
+
+  // P2 HEAD READ AND ISSUE
+  logic       p2_line;
+  logic       p2_fill;
+  logic       p2_next_is_tail;
+  amu_issue_t p2_issue;
+  logic       line_issue;
+
+  assign p2_line = p2_valid && !p2_err;
+  assign p2_fill = p2_line && (state_q[p2_slot] == LINE_FILLING) && !fill_sent_q[p2_slot];
+  assign head_entry_o = p2_err ? err_head_q : head_q[p2_slot];
+  assign p2_next_is_tail = head_next_i == (p2_err ? err_tail_q : tail_q[p2_slot]);
+
+  always_comb begin
+    p2_issue            = head_issue_i;
+    p2_issue.valid      = 1'b1;
+    p2_issue.entry      = head_entry_o;
+    p2_issue.slot       = p2_err ? '0 : p2_slot_full;
+    p2_issue.from_table = 1'b1;
+    p2_issue.payload    = '0;
+    p2_issue.fill       = p2_fill;
+    p2_issue.fill_idx   = p2_fill ? fill_idx_q[p2_slot] : '0;
+    if (p2_line && failed_q[p2_slot]) begin
+      p2_issue.status = ST_ERR_FETCH;
+    end
+  end
+
+  // Table issue has E1 first, and the fast path takes it only in a free cycle.
+  always_comb begin
+    issue_o = '0;
+    if (p2_valid) begin
+      issue_o = p2_issue;
+    end else if (i2_fast) begin
+      issue_o       = i2_issue_q;
+      issue_o.entry = alloc_entry_i;
+      issue_o.slot  = i2_is_err ? '0 : slot_t'(i2_slot_q);
+    end
+  end
+
+  assign line_issue = p2_line || (i2_fast && !i2_is_err);
+
+  // SHADOW OF E1 TO E5
+  logic [LINES-1:0] inflight;  // line op in E1 to E5
+  logic [LINES-1:0] inflight_early;  // line op in E1 to E4
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_valid_q <= '0;
+      for (int k = 0; k < STAGES; k++) begin
+        shadow_slot_q[k] <= '0;
+      end
+    end else begin
+      shadow_valid_q[0] <= line_issue;
+      shadow_slot_q[0]  <= slot_idx_t'(issue_o.slot);
+      for (int k = 1; k < STAGES; k++) begin
+        shadow_valid_q[k] <= shadow_valid_q[k-1];
+        shadow_slot_q[k]  <= shadow_slot_q[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    inflight_early = '0;
+    for (int k = 0; k < STAGES - 1; k++) begin
+      inflight_early = inflight_early | slot_bit(shadow_valid_q[k], shadow_slot_q[k]);
+    end
+    inflight = inflight_early | slot_bit(shadow_valid_q[STAGES-1], shadow_slot_q[STAGES-1]);
+  end
+
+  // EVICTOR
+  logic [LINES-1:0] held;
+  logic [LINES-1:0] dirty;
+  logic [LINES-1:0] evict_ok;
+  logic [LINES-1:0] use_clear;
+
+  // A line is not evicted under a request in I2, an op in flight or a chain.
+  always_comb begin
+    for (int s = 0; s < LINES; s++) begin
+      held[s]  = is_held(state_q[s]);
+      dirty[s] = state_q[s] == LINE_UNIQUE_DIRTY;
+    end
+    evict_ok = held & ~nonempty_q & ~closed_q & ~inflight & ~i2_pin;
+  end
+
+  amu_evictor #(
+      .LINES(LINES)
+  ) u_evictor (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .run_i        (spare_q < count_t'(EVICT_LOW_WATER)),
+      .evict_ok_i   (evict_ok),
+      .use_i        (use_q),
+      .dirty_i      (dirty),
+      .tag_i        (tag_q),
+      .i1_valid_i   (dec_valid_i),
+      .i1_line_i    (dec_req_i.line_addr),
+      .evict_ready_i(evict_ready_i),
+      .use_clear_o  (use_clear),
+      .evict_o      (evict_o)
+  );
+
+  // EVENTS OF THIS CYCLE
+  logic [LINES-1:0] alloc_oh;
+  logic [LINES-1:0] append_oh;
+  logic [LINES-1:0] touch_oh;
+  logic [LINES-1:0] pop_oh;
+  logic [LINES-1:0] grant_oh;
+  logic [LINES-1:0] evt_oh;
+  logic [LINES-1:0] wb_oh;
+  logic [LINES-1:0] evict_oh;
+  logic [LINES-1:0] cleanup_oh;
+  logic             wb_refetch;
+  logic             cleanup;
+
+  assign alloc_oh = slot_bit(i2_alloc, alloc_slot_q);
+  assign append_oh = slot_bit(i2_append, i2_slot_q);
+  assign touch_oh = alloc_oh | append_oh | slot_bit(i2_fast && !i2_is_err, i2_slot_q);
+  assign pop_oh = slot_bit(p2_line, p2_slot);
+  assign grant_oh = slot_bit(grant_i.valid, slot_idx_t'(grant_i.slot));
+
+  // Requests still queued at the port for a failed line fail with it.
+  assign fail_line_o.valid = grant_i.valid && grant_i.error;
+  assign fail_line_o.line_addr = tag_q[slot_idx_t'(grant_i.slot)];
+  assign evt_oh = slot_bit(line_evt_i.valid, slot_idx_t'(line_evt_i.slot));
+  assign wb_oh = slot_bit(wb_ack_i.valid, slot_idx_t'(wb_ack_i.slot));
+  assign evict_oh = slot_bit(evict_o.valid, slot_idx_t'(evict_o.slot));
+
+  // CHAINS
+  // Head and tail change only here. An append that meets the pop of the last
+  // entry makes the new entry the head.
+  always_comb begin
+    for (int s = 0; s < LINES; s++) begin
+      head_d[s] = head_q[s];
+      tail_d[s] = tail_q[s];
+      nonempty_d[s] = nonempty_q[s];
+      single_d[s] = single_q[s];
+      if (pop_oh[s]) begin
+        if (single_q[s]) begin
+          nonempty_d[s] = 1'b0;
+          single_d[s]   = 1'b0;
+        end else begin
+          head_d[s]   = head_next_i;
+          single_d[s] = p2_next_is_tail;
+        end
+      end
+      if (alloc_oh[s] || append_oh[s]) begin
+        tail_d[s] = alloc_entry_i;
+        if (nonempty_d[s]) begin
+          single_d[s] = 1'b0;
+        end else begin
+          head_d[s]     = alloc_entry_i;
+          nonempty_d[s] = 1'b1;
+          single_d[s]   = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    err_head_d = err_head_q;
+    err_tail_d = err_tail_q;
+    err_nonempty_d = err_nonempty_q;
+    err_single_d = err_single_q;
+    if (p2_valid && p2_err) begin
+      if (err_single_q) begin
+        err_nonempty_d = 1'b0;
+        err_single_d   = 1'b0;
+      end else begin
+        err_head_d   = head_next_i;
+        err_single_d = p2_next_is_tail;
+      end
+    end
+    if (i2_err_append) begin
+      err_tail_d = alloc_entry_i;
+      if (err_nonempty_d) begin
+        err_single_d = 1'b0;
+      end else begin
+        err_head_d     = alloc_entry_i;
+        err_nonempty_d = 1'b1;
+        err_single_d   = 1'b1;
+      end
+    end
+  end
+
+  // FAILED LINE RELEASE
+  // The last ERR_FETCH op of a failed line leaves E5 with nothing behind it.
+  assign cleanup_oh = slot_bit(
+      shadow_valid_q[STAGES-1], shadow_slot_q[STAGES-1]
+  ) & failed_q & ~nonempty_q & ~inflight_early;
+  assign cleanup = |cleanup_oh;
+
+  // An Evicting line is never popped, so only an append can fill its chain now.
+  assign wb_refetch = wb_ack_i.valid && (nonempty_q[slot_idx_t'(wb_ack_i.slot)]
+      || (i2_append && (i2_slot_q == slot_idx_t'(wb_ack_i.slot))));
+
+  // LINE STATE
+  always_comb begin
+    for (int s = 0; s < LINES; s++) begin
+      state_d[s] = state_q[s];
+      fill_idx_d[s] = fill_idx_q[s];
+      failed_d[s] = failed_q[s];
+      fill_sent_d[s] = fill_sent_q[s];
+      closed_d[s] = closed_q[s];
+      use_d[s] = (use_q[s] && !use_clear[s]) || touch_oh[s];
+
+      if (alloc_oh[s]) begin
+        state_d[s] = LINE_FETCHING;
+        failed_d[s] = 1'b0;
+        fill_sent_d[s] = 1'b0;
+        closed_d[s] = 1'b0;
+      end
+
+      if (grant_oh[s]) begin
+        if (grant_i.error) begin
+          failed_d[s] = 1'b1;
+        end else begin
+          state_d[s] = LINE_FILLING;
+          fill_idx_d[s] = grant_i.fill_idx;
+          fill_sent_d[s] = 1'b0;
+        end
+      end
+
+      if (pop_oh[s] && p2_fill) begin
+        fill_sent_d[s] = 1'b1;
+      end
+
+      if (evt_oh[s]) begin
+        if (line_evt_i.fill) begin
+          state_d[s] = line_evt_i.modified ? LINE_UNIQUE_DIRTY : LINE_UNIQUE_CLEAN;
+          fill_sent_d[s] = 1'b0;
+        end else if (line_evt_i.modified) begin
+          state_d[s] = LINE_UNIQUE_DIRTY;
+        end
+      end
+
+      if (evict_oh[s]) begin
+        state_d[s] = LINE_EVICTING;
+      end
+
+      // Requests that chained on the line while it was written back fetch it again.
+      if (wb_oh[s]) begin
+        state_d[s] = nonempty_d[s] ? LINE_FETCHING : LINE_INVALID;
+      end
+
+      if (cleanup_oh[s]) begin
+        state_d[s]  = LINE_INVALID;
+        failed_d[s] = 1'b0;
+      end
+    end
+  end
+
+  // READY VECTOR
+  // A line picked now whose next P2 read takes its last entry, or its fill
+  // head, is not offered to the next pick.
+  always_comb begin
+    for (int s = 0; s < LINES; s++) begin
+      logic fill_pending;
+      logic base;
+      fill_pending = (state_d[s] == LINE_FILLING) && !fill_sent_d[s];
+      base = nonempty_d[s] && !closed_d[s] && (is_held(state_d[s]) || fill_pending || failed_d[s]);
+      ready_d[s] = base && !(pick_oh[s] && (single_d[s] || fill_pending));
+      fill_ready_d[s] = ready_d[s] && fill_pending;
+    end
+    err_ready_d = err_nonempty_d && !(pick_err && err_single_d);
+  end
+
+  // SLOT ALLOCATION
+  // The next free slot is chosen from the registered states, away from the
+  // one I2 may be taking now.
+  logic [LINES-1:0] invalid_now;
+  logic [LINES-1:0] alloc_cand;
+
+  always_comb begin
+    for (int s = 0; s < LINES; s++) begin
+      invalid_now[s] = state_q[s] == LINE_INVALID;
+    end
+    alloc_cand = first_one(invalid_now & ~slot_bit(alloc_avail_q, alloc_slot_q));
+    alloc_avail_d = alloc_avail_q;
+    alloc_slot_d = alloc_slot_q;
+    if (i2_alloc || !alloc_avail_q) begin
+      alloc_avail_d = |alloc_cand;
+      alloc_slot_d  = encode(alloc_cand);
+    end
+  end
+
+  assign spare_d = spare_q + count_t'(evict_o.valid) + count_t'(cleanup)
+      - count_t'(i2_alloc) - count_t'(wb_refetch);
+
+  assign refetch_valid_d = wb_refetch;
+  assign refetch_slot_d = slot_idx_t'(wb_ack_i.slot);
+
+  // FETCH
+  always_comb begin
+    fetch_o = '0;
+    if (refetch_valid_q) begin
+      fetch_o.valid     = 1'b1;
+      fetch_o.slot      = slot_t'(refetch_slot_q);
+      fetch_o.line_addr = tag_q[refetch_slot_q];
+    end else if (i2_alloc) begin
+      fetch_o.valid     = 1'b1;
+      fetch_o.slot      = slot_t'(alloc_slot_q);
+      fetch_o.line_addr = i2_line_q;
+    end
+  end
+
+  // STATUS
+  logic             busy_d;
+  logic             held_d;
+  logic [LINES-1:0] busy_line;
+  logic [LINES-1:0] held_line;
+
+  always_comb begin
+    for (int s = 0; s < LINES; s++) begin
+      busy_line[s] = state_d[s] inside {LINE_FETCHING, LINE_FILLING, LINE_EVICTING};
+      held_line[s] = is_held(state_d[s]);
+    end
+    busy_d = i1_take || (i2_valid_q && !i2_go) || refetch_valid_d || (|busy_line);
+    held_d = |held_line;
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < LINES; s++) begin
+        state_q[s]    <= LINE_INVALID;
+        head_q[s]     <= '0;
+        tail_q[s]     <= '0;
+        fill_idx_q[s] <= '0;
+      end
+      nonempty_q      <= '0;
+      single_q        <= '0;
+      use_q           <= '0;
+      closed_q        <= '0;
+      failed_q        <= '0;
+      fill_sent_q     <= '0;
+      ready_q         <= '0;
+      fill_ready_q    <= '0;
+      err_head_q      <= '0;
+      err_tail_q      <= '0;
+      err_nonempty_q  <= 1'b0;
+      err_single_q    <= 1'b0;
+      err_ready_q     <= 1'b0;
+      alloc_avail_q   <= 1'b0;
+      alloc_slot_q    <= '0;
+      spare_q         <= count_t'(LINES);
+      refetch_valid_q <= 1'b0;
+      refetch_slot_q  <= '0;
+      busy_q          <= 1'b0;
+      held_q          <= 1'b0;
+    end else begin
+      for (int s = 0; s < LINES; s++) begin
+        state_q[s]    <= state_d[s];
+        head_q[s]     <= head_d[s];
+        tail_q[s]     <= tail_d[s];
+        fill_idx_q[s] <= fill_idx_d[s];
+      end
+      nonempty_q      <= nonempty_d;
+      single_q        <= single_d;
+      use_q           <= use_d;
+      closed_q        <= closed_d;
+      failed_q        <= failed_d;
+      fill_sent_q     <= fill_sent_d;
+      ready_q         <= ready_d;
+      fill_ready_q    <= fill_ready_d;
+      err_head_q      <= err_head_d;
+      err_tail_q      <= err_tail_d;
+      err_nonempty_q  <= err_nonempty_d;
+      err_single_q    <= err_single_d;
+      err_ready_q     <= err_ready_d;
+      alloc_avail_q   <= alloc_avail_d;
+      alloc_slot_q    <= alloc_slot_d;
+      spare_q         <= spare_d;
+      refetch_valid_q <= refetch_valid_d;
+      refetch_slot_q  <= refetch_slot_d;
+      busy_q          <= busy_d;
+      held_q          <= held_d;
+    end
+  end
+
+  assign busy_o = busy_q;
+  assign held_o = held_q;
+
+  // Tags are qualified by the line state and are not reset.
+  always_ff @(posedge clk_i) begin
+    if (i2_alloc) begin
+      tag_q[alloc_slot_q] <= i2_line_q;
+    end
+  end
+
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic   [LINES-1:0] chain_ok;
+  logic   [LINES-1:0] fetching_has_chain;
+  logic   [LINES-1:0] fail_only_fetching;
+  logic   [LINES-1:0] wb_pending_match;
+  count_t             spare_count;
+
+  always_comb begin
+    spare_count = '0;
+    wb_pending_match = '0;
+    for (int s = 0; s < LINES; s++) begin
+      chain_ok[s] = single_q[s] ? (nonempty_q[s] && head_q[s] == tail_q[s])
+                                : (!nonempty_q[s] || head_q[s] != tail_q[s]);
+      fetching_has_chain[s] = (state_q[s] != LINE_FETCHING) || failed_q[s] || nonempty_q[s];
+      fail_only_fetching[s] = !failed_q[s] || (state_q[s] == LINE_FETCHING);
+      wb_pending_match[s] = (state_q[s] == LINE_EVICTING) && (tag_q[s] == fetch_o.line_addr);
+      if (state_q[s] == LINE_INVALID || state_q[s] == LINE_EVICTING) begin
+        spare_count = spare_count + count_t'(1);
+      end
+    end
+  end
+
+  `AMU_ASSERT(CamOneHit, dec_valid_i |-> $onehot0(cam_hit))
+  `AMU_ASSERT(DecOkIsLineOp,
+              dec_valid_i && dec_req_i.status == ST_OK |-> dec_req_i.line_op && !dec_req_i.sync_op)
+  `AMU_ASSERT(DecLineAddr,
+              dec_valid_i |-> dec_req_i.line_addr == dec_req_i.flit.addr[ADDR_W-1:LINE_OFFSET_W])
+  `AMU_ASSERT(DecAcceptHasEntry, i1_take |-> entry_avail_i)
+  `AMU_ASSERT(I2HeldWhileStalled, i2_stall |=> i2_valid_q && $stable(i2_line_q) && $stable
+                                  (i2_issue_q))
+  `AMU_ASSERT(ChainHeadTail, &chain_ok)
+  `AMU_ASSERT(ErrChainHeadTail, !err_single_q || (err_nonempty_q && err_head_q == err_tail_q))
+  `AMU_ASSERT(FetchingHasChain, &fetching_has_chain)
+  `AMU_ASSERT(FailedOnlyFetching, &fail_only_fetching)
+  `AMU_ASSERT(SpareCount, spare_q == spare_count)
+  `AMU_ASSERT(AllocSlotInvalid, alloc_avail_q |-> state_q[alloc_slot_q] == LINE_INVALID)
+  `AMU_ASSERT(PopNonEmpty, p2_line |-> nonempty_q[p2_slot])
+  `AMU_ASSERT(PopErrNonEmpty, p2_valid && p2_err |-> err_nonempty_q)
+  `AMU_ASSERT(OneIssue, !(p2_valid && i2_fast))
+  `AMU_ASSERT(
+      IssueToHeldLine,
+      issue_o.valid && line_issue && issue_o.status == ST_OK |-> held[p2_valid?p2_slot : i2_slot_q] || p2_fill)
+  `AMU_ASSERT(FillWithHead, p2_fill |-> state_q[p2_slot] == LINE_FILLING && !failed_q[p2_slot])
+  `AMU_ASSERT(FilledLineQuiet, p2_line && state_q[p2_slot] == LINE_FILLING |-> p2_fill)
+  `AMU_ASSERT(EvictHeldIdle, evict_o.valid |-> evict_ok[slot_idx_t'(evict_o.slot)])
+  `AMU_ASSERT(EvictNotPinned, evict_o.valid |-> !i2_pin[slot_idx_t'(evict_o.slot)])
+  `AMU_ASSERT(EvictNotInFlight, evict_o.valid |-> !inflight[slot_idx_t'(evict_o.slot)])
+  `AMU_ASSERT(EvictWhenReady, evict_o.valid |-> evict_ready_i)
+  `AMU_ASSERT(
+      GrantToFetching,
+      grant_i.valid |-> state_q[slot_idx_t'(grant_i.slot)] == LINE_FETCHING && !failed_q[slot_idx_t'(grant_i.slot)])
+  `AMU_ASSERT(WbAckToEvicting,
+              wb_ack_i.valid |-> state_q[slot_idx_t'(wb_ack_i.slot)] == LINE_EVICTING)
+  `AMU_ASSERT(
+      FillEventToFilling,
+      line_evt_i.valid && line_evt_i.fill |-> state_q[slot_idx_t'(line_evt_i.slot)] == LINE_FILLING && fill_sent_q[slot_idx_t'(line_evt_i.slot)])
+  `AMU_ASSERT(WriteToHeldLine,
+              line_evt_i.valid && !line_evt_i.fill |-> held[slot_idx_t'(line_evt_i.slot)])
+  `AMU_ASSERT(NoFetchDuringWriteBack, fetch_o.valid |-> !(|wb_pending_match))
+  `AMU_ASSERT(RefetchMatchesChain, wb_refetch == |(wb_oh & nonempty_d))
+  `AMU_ASSERT(RefetchIsFetching, refetch_valid_q |-> state_q[refetch_slot_q] == LINE_FETCHING)
+  `AMU_ASSERT_KNOWN(DecReadyKnown, dec_ready_o)
+  `AMU_ASSERT_KNOWN(IssueValidKnown, issue_o.valid)
+  `AMU_ASSERT_KNOWN(FetchValidKnown, fetch_o.valid)
+  `AMU_ASSERT_KNOWN(EvictValidKnown, evict_o.valid)
+
+  `AMU_COVER(AppendMeetsLastPop, |(pop_oh & append_oh & single_q))
+  `AMU_COVER(RefetchAfterWriteBack, wb_refetch)
+  `AMU_COVER(MissStalled, i2_stall)
+  `AMU_COVER(SameLinePickedTwice, p2_line && pick_oh[p2_slot])
+`endif
+
+endmodule
