@@ -1,0 +1,378 @@
+// Coherent requester on the home port.
+`include "amu_assert.svh"
+
+module amu_coh_req
+  import amu_pkg::*;
+#(
+    // Top-level sizes shadow the package defaults on purpose.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned LINES = amu_pkg::LINES,
+    parameter int unsigned FETCH_SLOTS = amu_pkg::FETCH_SLOTS,
+    parameter int unsigned WB_IDS = amu_pkg::WB_IDS
+    /* verilator lint_on VARHIDDEN */
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                link_up_i,           // home link; credits returned only while high
+    // LINE DIRECTORY
+    input  amu_fetch_req_t      fetch_i,
+    output amu_grant_evt_t      grant_o,
+    input  amu_evict_req_t      evict_i,
+    output logic                evict_ready_o,
+    output amu_wb_ack_evt_t     wb_ack_o,
+    // FILL BUFFER READS FROM EXEC
+    input  fill_idx_t           fill_rd_idx_i,
+    input  word_idx_t           fill_rd_word_i,
+    output data_t               fill_rd_data_o,
+    input  fill_idx_t           fill_line_idx_i,
+    output line_data_t          fill_line_o,
+    input  amu_fill_release_t   fill_release_i,
+    // VICTIM READS
+    output amu_victim_req_t     victim_req_o,
+    input  logic                victim_gnt_i,
+    input  amu_victim_data_t    victim_data_i,
+    // HOME PORT
+    output logic                home_req_valid_o,
+    output amu_home_req_flit_t  home_req_flit_o,
+    input  logic                home_req_credit_i,
+    output logic                home_wb_valid_o,
+    output amu_home_wb_flit_t   home_wb_flit_o,
+    input  logic                home_wb_credit_i,
+    output logic                home_srsp_valid_o,
+    output amu_home_srsp_flit_t home_srsp_flit_o,
+    input  logic                home_srsp_credit_i,
+    input  logic                home_gnt_valid_i,
+    input  amu_home_gnt_flit_t  home_gnt_flit_i,
+    output logic                home_gnt_credit_o,
+    input  logic                home_rsp_valid_i,
+    input  amu_home_rsp_flit_t  home_rsp_flit_i,
+    output logic                home_rsp_credit_o,
+    input  logic                home_snp_valid_i,
+    input  amu_home_snp_flit_t  home_snp_flit_i,
+    output logic                home_snp_credit_o,
+    // CONFIGURATION AND STATUS
+    input  backoff_t            retry_backoff_i,
+    output logic                proto_err_o,         // one-cycle pulse per protocol error
+    output logic                idle_o
+);
+
+  localparam int unsigned GNT_COUNT_W = $clog2(GNT_CREDITS + 1);
+  localparam int unsigned RSP_COUNT_W = $clog2(HRSP_CREDITS + 1);
+
+  typedef logic [GNT_COUNT_W-1:0] gnt_count_t;
+  typedef logic [RSP_COUNT_W-1:0] rsp_count_t;
+
+  typedef struct packed {
+    fetch_id_t  id;
+    line_addr_t line_addr;
+  } ack_entry_t;
+
+  // GNT CHANNEL
+  gnt_count_t                          gnt_held_q;  // credits the home holds for GNT
+  gnt_count_t                          gnt_held_d;
+  gnt_count_t                          gnt_used;
+  logic                [GNT_COUNT_W:0] gnt_committed;
+  logic                                gnt_credit_d;
+  logic                                gnt_credit_q;
+  logic                                gnt_beat;
+  logic                                gnt_take;
+  logic                                gnt_overrun;
+  logic                                gnt_hit;
+  logic                                gnt_accept;
+  logic                                gnt_stray;
+  slot_t                               gnt_slot;
+  line_addr_t                          gnt_line_addr;
+  amu_grant_evt_t                      grant_q;
+
+  // FILL BUFFER
+  logic                [FILL_BUFS-1:0] fill_busy_q;
+  logic                [FILL_BUFS-1:0] fill_free_onehot;
+  logic                [FILL_BUFS-1:0] fill_write;
+  logic                [FILL_BUFS-1:0] fill_alloc;
+  logic                [FILL_BUFS-1:0] fill_free;
+  line_data_t          [FILL_BUFS-1:0] fill_q;
+  fill_idx_t                           fill_free_idx;
+  logic                                fill_free_any;
+  gnt_count_t                          fill_count;
+
+  // GRANTACK
+  ack_entry_t                          ack_incoming;
+  ack_entry_t                          ack_head;
+  gnt_count_t                          ack_count;
+  logic                                ack_empty;
+  logic                                srsp_credit_available;
+  logic                                srsp_send;
+  logic                                srsp_valid_q;
+  amu_home_srsp_flit_t                 srsp_flit_q;
+
+  // RSP AND SNP CHANNELS
+  rsp_count_t                          rsp_held_q;  // credits the home holds for RSP
+  rsp_count_t                          rsp_held_d;
+  logic                                rsp_credit_d;
+  logic                                rsp_credit_q;
+  logic                                rsp_beat;
+  logic                                rsp_take;
+  logic                                rsp_overrun;
+  logic                                rsp_retry;
+  logic                                wb_ack_beat;
+  logic                                wb_ack_hit;
+  logic                                wb_ack_stray;
+  logic                                snp_beat;
+  logic                                proto_err_q;
+
+  // UNIT STATUS
+  logic                                fetch_idle;
+  logic                                wb_idle;
+
+  // FETCH SLOTS
+  amu_fetch_slots #(
+      .LINES      (LINES),
+      .FETCH_SLOTS(FETCH_SLOTS)
+  ) u_fetch_slots (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .link_up_i        (link_up_i),
+      .fetch_i          (fetch_i),
+      .home_req_valid_o (home_req_valid_o),
+      .home_req_flit_o  (home_req_flit_o),
+      .home_req_credit_i(home_req_credit_i),
+      .gnt_valid_i      (gnt_take),
+      .gnt_id_i         (home_gnt_flit_i.id),
+      .gnt_hit_o        (gnt_hit),
+      .gnt_slot_o       (gnt_slot),
+      .gnt_line_addr_o  (gnt_line_addr),
+      .idle_o           (fetch_idle)
+  );
+
+  // GRANT
+  // A beat that arrives while the home holds no GNT credit is refused.
+  assign gnt_beat = link_up_i && home_gnt_valid_i;
+  assign gnt_take = gnt_beat && gnt_held_q != '0;
+  assign gnt_overrun = gnt_beat && gnt_held_q == '0;
+  assign gnt_accept = gnt_take && gnt_hit;
+  assign gnt_stray = gnt_take && !gnt_hit;
+
+  always_comb begin
+    fill_free_idx = '0;
+    for (int i = 0; i < FILL_BUFS; i++) begin
+      fill_free_onehot[i] = !fill_busy_q[i] && &(fill_busy_q | ~({FILL_BUFS{1'b1}} >> (FILL_BUFS - i)));
+      fill_free_idx |= fill_free_onehot[i] ? fill_idx_t'(i) : '0;
+      fill_write[i] = gnt_beat && !home_gnt_flit_i.error && fill_free_onehot[i];
+      fill_alloc[i] = gnt_accept && !home_gnt_flit_i.error && fill_free_onehot[i];
+      fill_free[i]  = fill_release_i.valid && fill_release_i.idx == fill_idx_t'(i);
+    end
+  end
+
+  assign fill_free_any = !(&fill_busy_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_busy_q <= '0;
+      grant_q <= '0;
+    end else begin
+      fill_busy_q   <= (fill_busy_q & ~fill_free) | fill_alloc;
+      grant_q.valid <= gnt_accept;
+      if (gnt_accept) begin
+        grant_q.slot <= gnt_slot;
+        grant_q.error <= home_gnt_flit_i.error;
+        grant_q.fill_idx <= fill_free_idx;
+      end
+    end
+  end
+
+  // Grant data is written into the free entry on every data beat, before the
+  // beat is checked, to keep the 2,048 enables off the fetch slot lookup. A
+  // refused beat leaves the entry free.
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < FILL_BUFS; i++) begin
+      if (fill_write[i]) begin
+        fill_q[i] <= home_gnt_flit_i.data;
+      end
+    end
+  end
+
+  assign grant_o = grant_q;
+
+  // FILL BUFFER READS
+  assign fill_rd_data_o = fill_q[fill_rd_idx_i][fill_rd_word_i*DATA_W+:DATA_W];
+  assign fill_line_o = fill_q[fill_line_idx_i];
+
+  // GNT CREDITS
+  // A GNT credit stands for a fill buffer entry and a GrantAck queue entry,
+  // so it is returned once both are free. A Grant with error holds only the
+  // GrantAck entry.
+  assign fill_count = gnt_count_t'($countones(fill_busy_q));
+  assign gnt_used = (fill_count > ack_count) ? fill_count : ack_count;
+  assign gnt_committed = {1'b0, gnt_held_q} + {1'b0, gnt_used};
+  assign gnt_credit_d = link_up_i && gnt_committed < (GNT_COUNT_W + 1)'(GNT_CREDITS);
+
+  always_comb begin
+    gnt_held_d = gnt_held_q + gnt_count_t'(gnt_credit_d) - gnt_count_t'(gnt_take);
+    if (!link_up_i) begin
+      gnt_held_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gnt_held_q   <= '0;
+      gnt_credit_q <= 1'b0;
+    end else begin
+      gnt_held_q   <= gnt_held_d;
+      gnt_credit_q <= gnt_credit_d;
+    end
+  end
+
+  assign home_gnt_credit_o = gnt_credit_q;
+
+  // GRANTACK QUEUE
+  // Every accepted Grant, with or without error, is acknowledged in order.
+  // GrantAcks always pass through the queue, which keeps the SRSP sender and
+  // its credit counter off the GNT input path.
+  assign ack_incoming.id = home_gnt_flit_i.id;
+  assign ack_incoming.line_addr = gnt_line_addr;
+  assign ack_empty = ack_count == '0;
+
+  amu_coh_fifo #(
+      .DEPTH(GNT_CREDITS),
+      .T    (ack_entry_t)
+  ) u_ack_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (gnt_accept),
+      .push_data_i(ack_incoming),
+      .pop_i      (srsp_send),
+      .head_o     (ack_head),
+      .count_o    (ack_count)
+  );
+
+  // SRSP FLIT
+  amu_coh_credit u_srsp_credit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .link_up_i  (link_up_i),
+      .credit_i   (home_srsp_credit_i),
+      .spend_i    (srsp_send),
+      .available_o(srsp_credit_available)
+  );
+
+  assign srsp_send = !ack_empty && srsp_credit_available;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srsp_valid_q <= 1'b0;
+    end else begin
+      srsp_valid_q <= srsp_send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (srsp_send) begin
+      srsp_flit_q.kind <= SRSP_GRANT_ACK;
+      srsp_flit_q.id <= ack_head.id;
+      srsp_flit_q.line_addr <= ack_head.line_addr;
+      srsp_flit_q.data <= '0;
+    end
+  end
+
+  assign home_srsp_valid_o = srsp_valid_q;
+  assign home_srsp_flit_o  = srsp_flit_q;
+
+  // WRITEBACK
+  amu_writeback #(
+      .WB_IDS(WB_IDS)
+  ) u_writeback (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_up_i       (link_up_i),
+      .evict_i         (evict_i),
+      .evict_ready_o   (evict_ready_o),
+      .wb_ack_o        (wb_ack_o),
+      .victim_req_o    (victim_req_o),
+      .victim_gnt_i    (victim_gnt_i),
+      .victim_data_i   (victim_data_i),
+      .home_wb_valid_o (home_wb_valid_o),
+      .home_wb_flit_o  (home_wb_flit_o),
+      .home_wb_credit_i(home_wb_credit_i),
+      .ack_valid_i     (wb_ack_beat),
+      .ack_id_i        (home_rsp_flit_i.id),
+      .ack_hit_o       (wb_ack_hit),
+      .idle_o          (wb_idle)
+  );
+
+  // RSP CHANNEL
+  // Every RSP beat is consumed in its own cycle, so its credit is free at once.
+  assign rsp_beat = link_up_i && home_rsp_valid_i;
+  assign rsp_take = rsp_beat && rsp_held_q != '0;
+  assign rsp_overrun = rsp_beat && rsp_held_q == '0;
+  assign wb_ack_beat = rsp_take && home_rsp_flit_i.kind == HRSP_WB_ACK;
+  assign wb_ack_stray = wb_ack_beat && !wb_ack_hit;
+
+  // Retry is not built, so a Retry beat is a protocol error.
+  assign rsp_retry = rsp_take && home_rsp_flit_i.kind == HRSP_RETRY;
+
+  assign rsp_credit_d = link_up_i && rsp_held_q < rsp_count_t'(HRSP_CREDITS);
+
+  always_comb begin
+    rsp_held_d = rsp_held_q + rsp_count_t'(rsp_credit_d) - rsp_count_t'(rsp_take);
+    if (!link_up_i) begin
+      rsp_held_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_held_q   <= '0;
+      rsp_credit_q <= 1'b0;
+    end else begin
+      rsp_held_q   <= rsp_held_d;
+      rsp_credit_q <= rsp_credit_d;
+    end
+  end
+
+  assign home_rsp_credit_o = rsp_credit_q;
+
+  // SNP CHANNEL
+  // Snoop handling is not built. No SNP credit is ever returned, so the home
+  // cannot snoop us, and a snoop beat is a protocol error.
+  assign snp_beat = link_up_i && home_snp_valid_i;
+  assign home_snp_credit_o = 1'b0;
+
+  // PROTOCOL ERRORS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      proto_err_q <= 1'b0;
+    end else begin
+      proto_err_q <= gnt_overrun || gnt_stray || rsp_overrun || rsp_retry || wb_ack_stray
+                     || snp_beat;
+    end
+  end
+
+  assign proto_err_o = proto_err_q;
+
+  // STATUS
+  assign idle_o = fetch_idle && wb_idle && ack_empty && !srsp_valid_q && !grant_q.valid;
+
+  // UNUSED INPUTS
+  logic unused_inputs;
+  assign unused_inputs = ^{home_snp_flit_i, retry_backoff_i};
+
+  // ASSERTIONS
+  `AMU_ASSERT(a_gnt_held_range, gnt_held_q <= gnt_count_t'(GNT_CREDITS))
+  `AMU_ASSERT(a_gnt_committed_range, gnt_committed <= (GNT_COUNT_W + 1)'(GNT_CREDITS))
+  `AMU_ASSERT(a_gnt_fill_room, (gnt_accept && !home_gnt_flit_i.error) |-> fill_free_any)
+  `AMU_ASSERT(a_gnt_fill_alloc_onehot, $onehot0(fill_alloc))
+  `AMU_ASSERT(a_fill_release_busy, fill_release_i.valid |-> fill_busy_q[fill_release_i.idx])
+  `AMU_ASSERT(a_fill_release_not_new, (fill_free & fill_alloc) == '0)
+  `AMU_ASSERT(a_ack_room, gnt_accept |-> ack_count < gnt_count_t'(GNT_CREDITS))
+  `AMU_ASSERT(a_rsp_held_range, rsp_held_q <= rsp_count_t'(HRSP_CREDITS))
+  `AMU_ASSERT(a_grant_fill_idx, (grant_o.valid && !grant_o.error) |-> fill_busy_q[grant_o.fill_idx])
+  `AMU_ASSERT(a_snp_no_credit, !home_snp_credit_o)
+  `AMU_ASSERT_KNOWN(a_gnt_valid_known, home_gnt_valid_i)
+  `AMU_ASSERT_KNOWN(a_rsp_valid_known, home_rsp_valid_i)
+  `AMU_ASSERT_KNOWN(a_snp_valid_known, home_snp_valid_i)
+  `AMU_ASSERT_KNOWN(a_release_known, fill_release_i.valid)
+  `AMU_ASSERT_KNOWN(a_outputs_known, {home_gnt_credit_o, home_rsp_credit_o, home_srsp_valid_o,
+                                      grant_o.valid, proto_err_o, idle_o})
+
+endmodule

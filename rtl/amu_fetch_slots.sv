@@ -1,0 +1,229 @@
+// Fetch queue, fetch slots and ReadUnique sender.
+`include "amu_assert.svh"
+
+module amu_fetch_slots
+  import amu_pkg::*;
+#(
+    // Top-level sizes shadow the package defaults on purpose.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned LINES = amu_pkg::LINES,
+    parameter int unsigned FETCH_SLOTS = amu_pkg::FETCH_SLOTS
+    /* verilator lint_on VARHIDDEN */
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               link_up_i,
+    input  amu_fetch_req_t     fetch_i,
+    output logic               home_req_valid_o,
+    output amu_home_req_flit_t home_req_flit_o,
+    input  logic               home_req_credit_i,
+    input  logic               gnt_valid_i,        // Grant beat taken on a GNT credit
+    input  fetch_id_t          gnt_id_i,
+    output logic               gnt_hit_o,          // names a busy fetch slot, which is freed
+    output slot_t              gnt_slot_o,
+    output line_addr_t         gnt_line_addr_o,
+    output logic               idle_o
+);
+
+  typedef struct packed {
+    slot_t      slot;
+    line_addr_t line_addr;
+  } fetch_entry_t;
+
+  // FETCH QUEUE
+  logic                                 queue_push;
+  logic                                 queue_pop;
+  logic                                 queue_head_valid;
+  fetch_entry_t                         queue_head;
+  logic                                 queue_empty;
+  fetch_entry_t                         incoming;
+
+  // SELECTION
+  logic                                 candidate_valid;
+  fetch_entry_t                         candidate;
+  logic                                 credit_available;
+  logic               [FETCH_SLOTS-1:0] free_onehot;
+  logic                                 free_any;
+  fetch_id_t                            free_id;
+  logic                                 send;
+
+  // FETCH SLOTS
+  logic               [FETCH_SLOTS-1:0] busy_q;
+  logic               [FETCH_SLOTS-1:0] busy_d;
+  logic               [FETCH_SLOTS-1:0] alloc;
+  logic               [FETCH_SLOTS-1:0] gnt_select;
+  logic               [FETCH_SLOTS-1:0] granted;
+  slot_t              [FETCH_SLOTS-1:0] slot_q;
+  line_addr_t         [FETCH_SLOTS-1:0] line_addr_q;
+
+  // REQ FLIT
+  logic                                 req_valid_q;
+  amu_home_req_flit_t                   req_flit_q;
+
+  // QUEUE
+  // A fetch that finds the queue empty, a free slot and a credit is sent at
+  // once and never enters the queue.
+  assign incoming.slot = fetch_i.slot;
+  assign incoming.line_addr = fetch_i.line_addr;
+  assign queue_push = fetch_i.valid && !(queue_empty && send);
+  assign queue_pop = !queue_empty && send;
+
+  amu_coh_ram_fifo #(
+      .DEPTH(LINES),
+      .T    (fetch_entry_t)
+  ) u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (queue_push),
+      .push_data_i (incoming),
+      .pop_i       (queue_pop),
+      .head_valid_o(queue_head_valid),
+      .head_o      (queue_head),
+      .empty_o     (queue_empty)
+  );
+
+  always_comb begin
+    if (queue_empty) begin
+      candidate_valid = fetch_i.valid;
+      candidate = incoming;
+    end else begin
+      candidate_valid = queue_head_valid;
+      candidate = queue_head;
+    end
+  end
+
+  // FREE SLOT
+  // The lowest free slot is picked one-hot from AND reductions and then
+  // encoded, which keeps the search out of a priority mux chain.
+  always_comb begin
+    free_id = '0;
+    for (int i = 0; i < FETCH_SLOTS; i++) begin
+      free_onehot[i] = !busy_q[i] && &(busy_q | ~({FETCH_SLOTS{1'b1}} >> (FETCH_SLOTS - i)));
+      free_id |= free_onehot[i] ? fetch_id_t'(i) : '0;
+    end
+  end
+
+  assign free_any = !(&busy_q);
+
+  amu_coh_credit u_req_credit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .link_up_i  (link_up_i),
+      .credit_i   (home_req_credit_i),
+      .spend_i    (send),
+      .available_o(credit_available)
+  );
+
+  assign send = candidate_valid && free_any && credit_available;
+
+  // GRANT LOOKUP
+  always_comb begin
+    gnt_slot_o = '0;
+    gnt_line_addr_o = '0;
+    for (int i = 0; i < FETCH_SLOTS; i++) begin
+      gnt_select[i] = gnt_id_i == fetch_id_t'(i);
+      alloc[i] = send && free_onehot[i];
+      granted[i] = gnt_valid_i && gnt_select[i] && busy_q[i];
+      gnt_slot_o |= gnt_select[i] ? slot_q[i] : '0;
+      gnt_line_addr_o |= gnt_select[i] ? line_addr_q[i] : '0;
+    end
+  end
+
+  assign gnt_hit_o = |granted;
+  assign busy_d = (busy_q & ~granted) | alloc;
+
+  // SLOT STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= busy_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < FETCH_SLOTS; i++) begin
+      if (alloc[i]) begin
+        slot_q[i] <= candidate.slot;
+        line_addr_q[i] <= candidate.line_addr;
+      end
+    end
+  end
+
+  // READUNIQUE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      req_flit_q.id <= free_id;
+      req_flit_q.line_addr <= candidate.line_addr;
+    end
+  end
+
+  assign home_req_valid_o = req_valid_q;
+  assign home_req_flit_o = req_flit_q;
+  assign idle_o = queue_empty && busy_q == '0;
+
+  // ASSERTIONS
+  `AMU_ASSERT(a_fetch_free_onehot, free_any == $onehot(free_onehot))
+  `AMU_ASSERT(a_fetch_alloc_onehot, $onehot0(alloc))
+  `AMU_ASSERT(a_fetch_alloc_free, (alloc & busy_q) == '0)
+  `AMU_ASSERT(a_fetch_grant_onehot, $onehot0(granted))
+  `AMU_ASSERT(a_fetch_id_range, home_req_valid_o |-> 32'(home_req_flit_o.id) < FETCH_SLOTS)
+  `AMU_ASSERT(a_fetch_slot_range, fetch_i.valid |-> 32'(fetch_i.slot) < LINES)
+  `AMU_ASSERT(a_fetch_in_order, queue_pop |-> !fetch_i.valid || queue_push)
+  `AMU_ASSERT_KNOWN(a_fetch_valid_known, fetch_i.valid)
+  `AMU_ASSERT_KNOWN(a_fetch_req_valid_known, home_req_valid_o)
+
+`ifndef SYNTHESIS
+  // Bookkeeping for checks only: ReadUniques seen on the port per fetch slot,
+  // and line slots with a fetch outstanding.
+  logic [FETCH_SLOTS-1:0] check_sent_q;
+  logic [      LINES-1:0] check_fetching_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_sent_q <= '0;
+      check_fetching_q <= '0;
+    end else begin
+      for (int i = 0; i < FETCH_SLOTS; i++) begin
+        if (granted[i]) begin
+          check_sent_q[i] <= 1'b0;
+        end
+        if (home_req_valid_o && home_req_flit_o.id == fetch_id_t'(i)) begin
+          check_sent_q[i] <= 1'b1;
+        end
+      end
+      for (int l = 0; l < LINES; l++) begin
+        if (gnt_hit_o && gnt_slot_o == slot_t'(l)) begin
+          check_fetching_q[l] <= 1'b0;
+        end
+        if (fetch_i.valid && fetch_i.slot == slot_t'(l)) begin
+          check_fetching_q[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < FETCH_SLOTS; i++) begin : g_slot_checks
+    `AMU_ASSERT(a_fetch_one_read_per_alloc,
+                (home_req_valid_o && home_req_flit_o.id == fetch_id_t'(i)) |-> !check_sent_q[i])
+    `AMU_ASSERT(a_fetch_read_before_grant, granted[i] |-> check_sent_q[i])
+    `AMU_ASSERT(a_fetch_req_slot_busy,
+                (home_req_valid_o && home_req_flit_o.id == fetch_id_t'(i)) |-> busy_q[i])
+    `AMU_ASSERT(a_fetch_busy_until_grant, (check_sent_q[i] && !granted[i]) |=> busy_q[i])
+  end
+
+  for (genvar l = 0; l < LINES; l++) begin : g_line_checks
+    `AMU_ASSERT(a_fetch_once_per_line,
+                (fetch_i.valid && fetch_i.slot == slot_t'(l)) |-> !check_fetching_q[l])
+  end
+`endif
+
+endmodule
