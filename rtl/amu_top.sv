@@ -1,0 +1,372 @@
+// Top level of the atomic unit with its fabric port, home port and APB registers.
+module amu_top
+  import amu_pkg::*;
+#(
+    parameter bit FP_EN = 1'b0,
+    parameter bit SYNC_EN = 1'b0,
+    // The package defaults are named on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned LINES = amu_pkg::LINES,
+    parameter int unsigned ENTRIES = amu_pkg::ENTRIES,
+    parameter int unsigned FETCH_SLOTS = amu_pkg::FETCH_SLOTS,
+    parameter int unsigned WB_IDS = amu_pkg::WB_IDS,
+    parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER
+    /* verilator lint_on VARHIDDEN */
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // FABRIC PORT
+    input  logic                                 fab_req_valid_i,
+    input  amu_req_flit_t                        fab_req_flit_i,
+    output logic                                 fab_req_credit_o,
+    output logic                                 fab_rsp_valid_o,
+    output amu_rsp_flit_t                        fab_rsp_flit_o,
+    input  logic                                 fab_rsp_credit_i,
+    output logic                                 fab_link_up_o,
+    // HOME PORT
+    output logic                                 home_req_valid_o,
+    output amu_home_req_flit_t                   home_req_flit_o,
+    input  logic                                 home_req_credit_i,
+    output logic                                 home_wb_valid_o,
+    output amu_home_wb_flit_t                    home_wb_flit_o,
+    input  logic                                 home_wb_credit_i,
+    output logic                                 home_srsp_valid_o,
+    output amu_home_srsp_flit_t                  home_srsp_flit_o,
+    input  logic                                 home_srsp_credit_i,
+    input  logic                                 home_gnt_valid_i,
+    input  amu_home_gnt_flit_t                   home_gnt_flit_i,
+    output logic                                 home_gnt_credit_o,
+    input  logic                                 home_rsp_valid_i,
+    input  amu_home_rsp_flit_t                   home_rsp_flit_i,
+    output logic                                 home_rsp_credit_o,
+    input  logic                                 home_snp_valid_i,
+    input  amu_home_snp_flit_t                   home_snp_flit_i,
+    output logic                                 home_snp_credit_o,
+    output logic                                 home_link_up_o,
+    // APB
+    input  logic                [APB_ADDR_W-1:0] apb_paddr_i,
+    input  logic                                 apb_psel_i,
+    input  logic                                 apb_penable_i,
+    input  logic                                 apb_pwrite_i,
+    input  logic                [APB_DATA_W-1:0] apb_pwdata_i,
+    input  logic                [           3:0] apb_pstrb_i,
+    input  logic                [           2:0] apb_pprot_i,
+    output logic                [APB_DATA_W-1:0] apb_prdata_o,
+    output logic                                 apb_pready_o,
+    output logic                                 apb_pslverr_o,
+    output logic                                 irq_o
+);
+
+  `include "amu_assert.svh"
+
+  // BUILD CHECKS
+  if (FP_EN) begin : g_fp_check
+    $error("amu_top FP_EN=1: the FP add path is not built yet");
+  end
+  if (SYNC_EN) begin : g_sync_check
+    $error("amu_top SYNC_EN=1: the synchronization engine is not built yet");
+  end
+
+  // RESET AND LINK-UP
+  logic rst_n;
+  logic fab_link_up_q;
+  logic home_link_up_q;
+
+  amu_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Both links rise one cycle after the internal reset releases.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      fab_link_up_q  <= 1'b0;
+      home_link_up_q <= 1'b0;
+    end else begin
+      fab_link_up_q  <= 1'b1;
+      home_link_up_q <= 1'b1;
+    end
+  end
+
+  assign fab_link_up_o  = fab_link_up_q;
+  assign home_link_up_o = home_link_up_q;
+
+  // INGRESS
+  logic           dec_valid;
+  amu_dec_req_t   dec_req;
+  logic           dec_ready;
+  // The drain is not built, so the ingress credit count is not watched.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           credits_home;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  amu_fail_line_t fail_line;
+
+  amu_ingress #(
+      .FP_EN  (FP_EN),
+      .SYNC_EN(SYNC_EN)
+  ) u_ingress (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .link_up_i       (fab_link_up_q),
+      .fab_req_valid_i (fab_req_valid_i),
+      .fab_req_flit_i  (fab_req_flit_i),
+      .fab_req_credit_o(fab_req_credit_o),
+      .dec_valid_o     (dec_valid),
+      .dec_req_o       (dec_req),
+      .dec_ready_i     (dec_ready),
+      .fail_line_i     (fail_line),
+      .drain_i         (1'b0),
+      .credits_home_o  (credits_home)
+  );
+
+  // LINE DIRECTORY AND REQUEST TABLE
+  logic            entry_avail;
+  logic            entry_avail2;
+  entry_t          alloc_entry;
+  logic            alloc;
+  amu_issue_t      alloc_issue;
+  logic            link;
+  entry_t          link_prev;
+  entry_t          head_entry;
+  amu_issue_t      head_issue;
+  entry_t          head_next;
+  amu_issue_t      issue;
+  amu_payload_t    payload;
+  amu_cpl_t        cpl;
+  amu_line_evt_t   line_evt;
+  amu_fetch_req_t  fetch;
+  amu_grant_evt_t  grant;
+  amu_evict_req_t  evict;
+  logic            evict_ready;
+  amu_wb_ack_evt_t wb_ack;
+  amu_err_evt_t    err_evt;
+  logic            lines_busy;
+  logic            lines_held;
+  logic            table_empty;
+
+  amu_line_dir #(
+      .LINES          (LINES),
+      .EVICT_LOW_WATER(EVICT_LOW_WATER)
+  ) u_line_dir (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .dec_valid_i   (dec_valid),
+      .dec_req_i     (dec_req),
+      .dec_ready_o   (dec_ready),
+      .entry_avail_i (entry_avail),
+      .entry_avail2_i(entry_avail2),
+      .alloc_entry_i (alloc_entry),
+      .alloc_o       (alloc),
+      .alloc_issue_o (alloc_issue),
+      .link_o        (link),
+      .link_prev_o   (link_prev),
+      .head_entry_o  (head_entry),
+      .head_issue_i  (head_issue),
+      .head_next_i   (head_next),
+      .issue_o       (issue),
+      .line_evt_i    (line_evt),
+      .fetch_o       (fetch),
+      .grant_i       (grant),
+      .fail_line_o   (fail_line),
+      .evict_o       (evict),
+      .evict_ready_i (evict_ready),
+      .wb_ack_i      (wb_ack),
+      .busy_o        (lines_busy),
+      .held_o        (lines_held)
+  );
+
+  amu_req_table #(
+      .ENTRIES(ENTRIES)
+  ) u_req_table (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .link_up_i       (fab_link_up_q),
+      .entry_avail_o   (entry_avail),
+      .entry_avail2_o  (entry_avail2),
+      .alloc_entry_o   (alloc_entry),
+      .alloc_i         (alloc),
+      .alloc_issue_i   (alloc_issue),
+      .link_i          (link),
+      .link_prev_i     (link_prev),
+      .head_entry_i    (head_entry),
+      .head_issue_o    (head_issue),
+      .head_next_o     (head_next),
+      .issue_i         (issue),
+      .payload_o       (payload),
+      .cpl_i           (cpl),
+      .fab_rsp_valid_o (fab_rsp_valid_o),
+      .fab_rsp_flit_o  (fab_rsp_flit_o),
+      .fab_rsp_credit_i(fab_rsp_credit_i),
+      .err_evt_o       (err_evt),
+      .empty_o         (table_empty)
+  );
+
+  // EXECUTE AND LINE STORE
+  logic                                   ls_rd_en;
+  slot_t                                  ls_rd_slot;
+  logic              [WORDS_PER_LINE-1:0] ls_rd_bank_en;
+  line_data_t                             ls_rd_data;
+  logic                                   ls_wr_en;
+  slot_t                                  ls_wr_slot;
+  line_lane_mask_t                        ls_wr_lane_en;
+  line_data_t                             ls_wr_data;
+  fill_idx_t                              fill_rd_idx;
+  word_idx_t                              fill_rd_word;
+  data_t                                  fill_rd_data;
+  fill_idx_t                              fill_line_idx;
+  line_data_t                             fill_line;
+  amu_fill_release_t                      fill_release;
+  amu_victim_req_t                        victim_req;
+  logic                                   victim_gnt;
+  amu_victim_data_t                       victim_data;
+
+  amu_exec #(
+      .FP_EN(FP_EN),
+      .LINES(LINES)
+  ) u_exec (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .issue_i        (issue),
+      .payload_i      (payload),
+      .cpl_o          (cpl),
+      .line_evt_o     (line_evt),
+      .ls_rd_en_o     (ls_rd_en),
+      .ls_rd_slot_o   (ls_rd_slot),
+      .ls_rd_bank_en_o(ls_rd_bank_en),
+      .ls_rd_data_i   (ls_rd_data),
+      .ls_wr_en_o     (ls_wr_en),
+      .ls_wr_slot_o   (ls_wr_slot),
+      .ls_wr_lane_en_o(ls_wr_lane_en),
+      .ls_wr_data_o   (ls_wr_data),
+      .fill_rd_idx_o  (fill_rd_idx),
+      .fill_rd_word_o (fill_rd_word),
+      .fill_rd_data_i (fill_rd_data),
+      .fill_line_idx_o(fill_line_idx),
+      .fill_line_i    (fill_line),
+      .fill_release_o (fill_release),
+      .victim_req_i   (victim_req),
+      .victim_gnt_o   (victim_gnt),
+      .victim_data_o  (victim_data)
+  );
+
+  amu_line_store #(
+      .LINES(LINES)
+  ) u_line_store (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .rd_en_i     (ls_rd_en),
+      .rd_slot_i   (ls_rd_slot),
+      .rd_bank_en_i(ls_rd_bank_en),
+      .rd_data_o   (ls_rd_data),
+      .wr_en_i     (ls_wr_en),
+      .wr_slot_i   (ls_wr_slot),
+      .wr_lane_en_i(ls_wr_lane_en),
+      .wr_data_i   (ls_wr_data)
+  );
+
+  // COHERENT REQUESTER
+  backoff_t retry_backoff;
+  logic     proto_err;
+  logic     coh_idle;
+
+  amu_coh_req #(
+      .LINES      (LINES),
+      .FETCH_SLOTS(FETCH_SLOTS),
+      .WB_IDS     (WB_IDS)
+  ) u_coh_req (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .link_up_i         (home_link_up_q),
+      .fetch_i           (fetch),
+      .grant_o           (grant),
+      .evict_i           (evict),
+      .evict_ready_o     (evict_ready),
+      .wb_ack_o          (wb_ack),
+      .fill_rd_idx_i     (fill_rd_idx),
+      .fill_rd_word_i    (fill_rd_word),
+      .fill_rd_data_o    (fill_rd_data),
+      .fill_line_idx_i   (fill_line_idx),
+      .fill_line_o       (fill_line),
+      .fill_release_i    (fill_release),
+      .victim_req_o      (victim_req),
+      .victim_gnt_i      (victim_gnt),
+      .victim_data_i     (victim_data),
+      .home_req_valid_o  (home_req_valid_o),
+      .home_req_flit_o   (home_req_flit_o),
+      .home_req_credit_i (home_req_credit_i),
+      .home_wb_valid_o   (home_wb_valid_o),
+      .home_wb_flit_o    (home_wb_flit_o),
+      .home_wb_credit_i  (home_wb_credit_i),
+      .home_srsp_valid_o (home_srsp_valid_o),
+      .home_srsp_flit_o  (home_srsp_flit_o),
+      .home_srsp_credit_i(home_srsp_credit_i),
+      .home_gnt_valid_i  (home_gnt_valid_i),
+      .home_gnt_flit_i   (home_gnt_flit_i),
+      .home_gnt_credit_o (home_gnt_credit_o),
+      .home_rsp_valid_i  (home_rsp_valid_i),
+      .home_rsp_flit_i   (home_rsp_flit_i),
+      .home_rsp_credit_o (home_rsp_credit_o),
+      .home_snp_valid_i  (home_snp_valid_i),
+      .home_snp_flit_i   (home_snp_flit_i),
+      .home_snp_credit_o (home_snp_credit_o),
+      .retry_backoff_i   (retry_backoff),
+      .proto_err_o       (proto_err),
+      .idle_o            (coh_idle)
+  );
+
+  // REGISTERS
+  // STATUS.IDLE means no request anywhere in the unit and no line held.
+  logic idle;
+  // Outputs of features not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic drain;
+  logic idle_gate_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign idle = !dec_valid && table_empty && !lines_busy && !lines_held && coh_idle;
+
+  // The drain and the power control are not built, so DRAIN, DRAIN_DONE and
+  // IDLE_GATE_EN have no effect.
+  amu_regs #(
+      .FP_EN  (FP_EN),
+      .SYNC_EN(SYNC_EN)
+  ) u_regs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .apb_paddr_i    (apb_paddr_i),
+      .apb_psel_i     (apb_psel_i),
+      .apb_penable_i  (apb_penable_i),
+      .apb_pwrite_i   (apb_pwrite_i),
+      .apb_pwdata_i   (apb_pwdata_i),
+      .apb_pstrb_i    (apb_pstrb_i),
+      .apb_pprot_i    (apb_pprot_i),
+      .apb_prdata_o   (apb_prdata_o),
+      .apb_pready_o   (apb_pready_o),
+      .apb_pslverr_o  (apb_pslverr_o),
+      .err_evt_i      (err_evt),
+      .proto_err_i    (proto_err),
+      .idle_i         (idle),
+      .drain_done_i   (1'b0),
+      .retry_backoff_o(retry_backoff),
+      .drain_o        (drain),
+      .idle_gate_en_o (idle_gate_en),
+      .irq_o          (irq_o)
+  );
+
+  // ASSERTIONS
+  `AMU_ASSERT(LinkUpLate, !$past(rst_n) |-> !fab_link_up_q && !home_link_up_q, clk_i, rst_n)
+  `AMU_ASSERT(LinksTogether, fab_link_up_q == home_link_up_q, clk_i, rst_n)
+  `AMU_ASSERT(IssueOnlyLinkedUp, issue.valid |-> fab_link_up_q, clk_i, rst_n)
+  `AMU_ASSERT(RspOnlyLinkedUp, fab_rsp_valid_o |-> fab_link_up_q, clk_i, rst_n)
+  `AMU_ASSERT(HomeReqOnlyLinkedUp, home_req_valid_o |-> home_link_up_q, clk_i, rst_n)
+  `AMU_ASSERT_KNOWN(FabLinkUpKnown, fab_link_up_o, clk_i, rst_n)
+  `AMU_ASSERT_KNOWN(HomeLinkUpKnown, home_link_up_o, clk_i, rst_n)
+  `AMU_ASSERT_KNOWN(RspValidKnown, fab_rsp_valid_o, clk_i, rst_n)
+  `AMU_ASSERT_KNOWN(HomeReqValidKnown, home_req_valid_o, clk_i, rst_n)
+  `AMU_ASSERT_KNOWN(HomeWbValidKnown, home_wb_valid_o, clk_i, rst_n)
+  `AMU_ASSERT_KNOWN(HomeSrspValidKnown, home_srsp_valid_o, clk_i, rst_n)
+  `AMU_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_n)
+
+endmodule
