@@ -1,0 +1,3 @@
++incdir+dv/tb
+dv/tb/amu_tb_pkg.sv
+dv/tb/amu_tb.sv
