@@ -230,7 +230,7 @@ Coherent requester
 - A fetch takes a fetch slot and sends ReadUnique in the same cycle. The slot
   is freed in the cycle its Grant arrives. Lines waiting for a slot are served
   in order.
-- Grant data goes to one of 4 fill buffers (one GNT credit each), and
+- Grant data goes to one of 8 fill buffers (one GNT credit each), and
   GrantAck goes out on SRSP. The buffer is freed at the head op's E5 write.
 - Retry puts the slot in backoff for RETRY_BACKOFF cycles, then ReadUnique
   goes out again with the same id.

@@ -61,7 +61,7 @@ the flits do not change with the parameters.
      - 2 to ``LINES``/2
      - the evictor runs while Invalid plus Evicting lines are fewer than this
 
-Fixed sizes: 64 barriers, 4 fill buffers, 32 quiet cycles before idle
+Fixed sizes: 64 barriers, 8 fill buffers, 32 quiet cycles before idle
 gating. The wait monitor scales with the build: it has ``min(32, LINES/2)``
 keys and parks at most ``3 * ENTRIES / 4`` waits (32 keys and 96 waits at the
 default sizes), so a small build still keeps a quarter of its entries and half
@@ -367,7 +367,7 @@ request port accepts a flit in every cycle in which the fabric holds a credit.
      - ingress FIFO, one credit per entry
    * - home_gnt
      - in
-     - 4
+     - 8
      - fill buffers, freed when the fill is written or at once for a Grant
        with error
    * - home_rsp

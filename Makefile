@@ -1,0 +1,122 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+RTL_DIR ?= rtl
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc)
+
+# Feature builds covered by lint, elab and test. Each is FP_EN,SYNC_EN.
+FEATURE_BUILDS ?= 0,0
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+RTL_LIST := $(BUILD_DIR)/rtl.f
+SIM_FLAGS := --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
+  -j 2 --build-jobs 2 -O2
+SMALL_PARAMS := -GLINES=16 -GENTRIES=16 -GFETCH_SLOTS=4 -GWB_IDS=4 -GEVICT_LOW_WATER=4
+
+.PHONY: all lint elab test test-one sim unit model mutants synth pnr clean
+all: lint test elab
+
+# The file list is rewritten so that a mutant's copy of rtl/ can stand in.
+$(RTL_LIST): rtl/amu.f FORCE
+	@mkdir -p $(BUILD_DIR)
+	@sed -e 's#^+incdir+rtl#+incdir+$(RTL_DIR)#' -e 's#^rtl/#$(RTL_DIR)/#' rtl/amu.f > $@.tmp
+	@cmp -s $@.tmp $@ || mv $@.tmp $@
+	@rm -f $@.tmp
+FORCE:
+
+# LINT
+lint: $(RTL_LIST)
+	@for b in $(FEATURE_BUILDS); do \
+	  fp=$${b%,*}; sy=$${b#*,}; \
+	  echo "lint: verilator FP_EN=$$fp SYNC_EN=$$sy"; \
+	  $(VERILATOR) --lint-only -Wall lint/waivers.vlt -f $(RTL_LIST) --top-module amu_top \
+	    -GFP_EN=$$fp -GSYNC_EN=$$sy; \
+	  echo "lint: slang FP_EN=$$fp SYNC_EN=$$sy"; \
+	  $(SLANG) -q -f $(RTL_LIST) --top amu_top -G FP_EN=$$fp -G SYNC_EN=$$sy; \
+	done
+
+# ELAB
+elab: $(RTL_LIST)
+	@mkdir -p $(BUILD_DIR)/elab
+	@for b in $(FEATURE_BUILDS); do \
+	  fp=$${b%,*}; sy=$${b#*,}; \
+	  echo "elab: yosys FP_EN=$$fp SYNC_EN=$$sy"; \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/yosys_$$fp$$sy.log \
+	    -p "read_verilog -sv syn/macros_blackbox.v" \
+	    -p "read_slang -DSYNTHESIS -f $(RTL_LIST) --top amu_top -G FP_EN=$$fp -G SYNC_EN=$$sy" \
+	    -p "hierarchy -check -top amu_top" \
+	    -p "proc" \
+	    -p "flatten" \
+	    -p "opt_clean" \
+	    -p "check -assert" \
+	    -p "select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
+	done
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# SIMULATION BUILDS
+# One testbench binary per build: the default sizes and a small line store.
+sim: $(BUILD_DIR)/sim_default/Vamu_tb $(BUILD_DIR)/sim_small/Vamu_tb
+
+$(BUILD_DIR)/sim_default/Vamu_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/tb/*.sv dv/tb/*.svh) dv/tb.f
+	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -Idv/tb -f $(RTL_LIST) -f dv/tb.f --top-module amu_tb \
+	  -Mdir $(BUILD_DIR)/sim_default > $(BUILD_DIR)/sim_default.log 2>&1 || \
+	  { tail -40 $(BUILD_DIR)/sim_default.log; exit 1; }
+
+$(BUILD_DIR)/sim_small/Vamu_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/tb/*.sv dv/tb/*.svh) dv/tb.f
+	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -Idv/tb -f $(RTL_LIST) -f dv/tb.f --top-module amu_tb \
+	  $(SMALL_PARAMS) -Mdir $(BUILD_DIR)/sim_small > $(BUILD_DIR)/sim_small.log 2>&1 || \
+	  { tail -40 $(BUILD_DIR)/sim_small.log; exit 1; }
+
+$(BUILD_DIR)/exec_unit/Vamu_exec_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f
+	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -f $(RTL_LIST) -f dv/unit/exec/tb.f --top-module amu_exec_tb \
+	  -Mdir $(BUILD_DIR)/exec_unit > $(BUILD_DIR)/exec_unit.log 2>&1 || \
+	  { tail -40 $(BUILD_DIR)/exec_unit.log; exit 1; }
+
+unit: $(BUILD_DIR)/exec_unit/Vamu_exec_tb
+
+# TEST
+# Runs every line of dv/tests.list and the unit benches. Tests named in
+# dv/known_issues.list may fail without failing the target.
+test: sim unit
+	@scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
+
+# One test against the build in BUILD_DIR, for the mutant runs.
+test-one: $(RTL_LIST)
+	@if [ "$(TEST)" = exec_unit ]; then \
+	  $(MAKE) --no-print-directory unit RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
+	else \
+	  $(MAKE) --no-print-directory sim RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
+	fi
+	@scripts/run_tests.sh $(BUILD_DIR) 1 $(TEST)
+
+# PROTOCOL MODELS (outside CI)
+model:
+	@mkdir -p $(BUILD_DIR)/model
+	@for m in model/*.m; do \
+	  n=$$(basename $$m .m); \
+	  echo "model: $$n"; \
+	  rumur --output $(BUILD_DIR)/model/$$n.c $$m; \
+	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$n $(BUILD_DIR)/model/$$n.c -lpthread; \
+	  timeout 300 $(BUILD_DIR)/model/$$n | tee $(BUILD_DIR)/model/$$n.log | tail -15; \
+	done
+
+# SYNTHESIS AND LAYOUT (outside CI)
+FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(BUILD_DIR)/flow
+
+synth:
+	$(FLOW_MAKE) synth
+
+pnr:
+	$(FLOW_MAKE)
+
+# MUTANTS
+mutants:
+	@scripts/mutants.sh
+
+clean:
+	rm -rf $(BUILD_DIR)

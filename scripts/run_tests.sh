@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# Runs the tests of dv/tests.list and the unit benches, and prints the summary.
+# usage: run_tests.sh BUILD_DIR JOBS [TEST]
+set -uo pipefail
+
+build_dir=$1
+jobs=$2
+only=${3:-}
+log_dir=$build_dir/tests
+mkdir -p "$log_dir"
+rm -f "$log_dir"/*.result
+
+run_one() {
+  local name=$1 build=$2 seed=$3
+  local log=$log_dir/${name}_${build}_${seed}.log
+  local bin=$build_dir/sim_$build/Vamu_tb
+  local args=(+TEST="$name" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
+  if [ "$name" = exec_unit ]; then
+    bin=$build_dir/exec_unit/Vamu_exec_tb
+    args=(+SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
+  fi
+  if [ ! -x "$bin" ]; then
+    echo "missing binary $bin" > "$log"
+    echo "FAIL" > "$log_dir/${name}_${build}_${seed}.result"
+    return
+  fi
+  timeout 900 "$bin" "${args[@]}" > "$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "^TEST PASSED $name\b" "$log"; then
+    echo "PASS" > "$log_dir/${name}_${build}_${seed}.result"
+  else
+    echo "FAIL" > "$log_dir/${name}_${build}_${seed}.result"
+  fi
+}
+export -f run_one
+export log_dir build_dir
+
+# The exec unit bench runs as one more test on two seeds.
+{
+  grep -v '^\s*#' dv/tests.list | grep -v '^\s*$'
+  echo "exec_unit unit 1"
+  echo "exec_unit unit 2"
+} | awk -v only="$only" 'only == "" || $1 == only' > "$log_dir/selected.list"
+
+xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' < "$log_dir/selected.list"
+
+known=$(grep -v '^\s*#' dv/known_issues.list 2>/dev/null | awk '{print $1}')
+passed=0
+failed=0
+unexpected=0
+while read -r name build seed; do
+  result=$(cat "$log_dir/${name}_${build}_${seed}.result" 2>/dev/null || echo FAIL)
+  if [ "$result" = PASS ]; then
+    passed=$((passed + 1))
+    echo "PASS $name $build seed $seed"
+  else
+    failed=$((failed + 1))
+    if grep -qx "$name" <<< "$known"; then
+      echo "FAIL $name $build seed $seed (known issue)"
+    else
+      unexpected=$((unexpected + 1))
+      echo "FAIL $name $build seed $seed (log: $log_dir/${name}_${build}_${seed}.log)"
+      grep -m 3 -E "TEST FAILED|Error|error" "$log_dir/${name}_${build}_${seed}.log" | sed 's/^/    /'
+    fi
+  fi
+done < "$log_dir/selected.list"
+grep -h "^MEASURE" "$log_dir"/*.log 2>/dev/null | sort -u
+echo "tests: $passed passed, $failed failed"
+[ $unexpected -eq 0 ]

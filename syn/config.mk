@@ -1,0 +1,40 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= amu_top
+export DESIGN_NICKNAME ?= amu
+
+# SOURCES
+# The RTL list is read from rtl/amu.f, so a new file needs no change here.
+export AMU_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))..)
+export VERILOG_FILES ?= $(addprefix $(AMU_ROOT)/,$(filter %.sv %.v,$(shell cat $(AMU_ROOT)/rtl/amu.f)))
+export VERILOG_INCLUDE_DIRS = $(AMU_ROOT)/rtl
+export VERILOG_DEFINES = -D SYNTHESIS
+export SDC_FILE = $(AMU_ROOT)/syn/constraints.sdc
+
+# Reduced sizes for layout are passed here, for example "LINES 64 ENTRIES 32".
+export VERILOG_TOP_PARAMS ?=
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+# The platform adder map is left out, so that Yosys maps the adders itself.
+export ADDER_MAP_FILE :=
+
+# RAM MACROS
+# The line store and the table RAMs are built from this register file.
+export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+# The macro has no GDS in the platform.
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY_LB_ADDON = 0.20
+export TNS_END_PERCENT = 100
