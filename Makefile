@@ -76,7 +76,13 @@ $(BUILD_DIR)/exec_unit/Vamu_exec_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RT
 	  -Mdir $(BUILD_DIR)/exec_unit > $(BUILD_DIR)/exec_unit.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/exec_unit.log; exit 1; }
 
-unit: $(BUILD_DIR)/exec_unit/Vamu_exec_tb
+# The same bench on the RAM macro tiles and their simulation model.
+$(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f syn/models/fakeregfile_128x64.v
+	$(VERILATOR) $(SIM_FLAGS) -DSYNTHESIS -I$(RTL_DIR) syn/models/fakeregfile_128x64.v -f $(RTL_LIST) \
+	  -f dv/unit/exec/tb.f --top-module amu_exec_tb -Mdir $(BUILD_DIR)/exec_unit_macro \
+	  > $(BUILD_DIR)/exec_unit_macro.log 2>&1 || { tail -40 $(BUILD_DIR)/exec_unit_macro.log; exit 1; }
+
+unit: $(BUILD_DIR)/exec_unit/Vamu_exec_tb $(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb
 
 # TEST
 # Runs every line of dv/tests.list and the unit benches. Tests named in
@@ -84,12 +90,15 @@ unit: $(BUILD_DIR)/exec_unit/Vamu_exec_tb
 test: sim unit
 	@scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
 
-# One test against the build in BUILD_DIR, for the mutant runs.
+# One test against the build in BUILD_DIR, for the mutant runs. Only the
+# build of the test's first line in dv/tests.list is made.
+TEST_BUILD = $(shell awk '$$1 == "$(TEST)" { print $$2; exit }' dv/tests.list)
 test-one: $(RTL_LIST)
-	@if [ "$(TEST)" = exec_unit ]; then \
+	@if [ "$(TEST)" = exec_unit ] || [ "$(TEST)" = exec_unit_macro ]; then \
 	  $(MAKE) --no-print-directory unit RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
 	else \
-	  $(MAKE) --no-print-directory sim RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
+	  $(MAKE) --no-print-directory $(BUILD_DIR)/sim_$(TEST_BUILD)/Vamu_tb \
+	    RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
 	fi
 	@scripts/run_tests.sh $(BUILD_DIR) 1 $(TEST)
 

@@ -171,24 +171,18 @@ if [ "${1:-}" = draw ]; then
 fi
 
 # RUN
-mkdir -p build/mutants
-results=build/mutants/results.tsv
-: > "$results"
-passed=0
-failed=0
-while IFS= read -r row; do
-  [[ -z $row || $row == '#'* || $row == id$'\t'* ]] && continue
+# Each mutant is applied to its own copy of rtl/ and run against its test.
+# Only the test's own failure is a kill: a build error or a wall-clock time-out
+# is an error.
+run_row() {
+  local row=$1
+  local field id file line old new test dir result=error
   mapfile -t field < <(tr '\t' '\n' <<< "$row")
   id=${field[0]} file=${field[1]} line=${field[2]} old=${field[4]} new=${field[5]:-} test=${field[6]:-}
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qxF "$id"; then
-    continue
-  fi
-
   dir=build/mutants/$id
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
-  result=error
   if [[ $file != rtl/* ]] || ! OLD=$old NEW=$new awk -v n="$line" '
       NR == n && (i = index($0, ENVIRON["OLD"])) {
         $0 = substr($0, 1, i - 1) ENVIRON["NEW"] substr($0, i + length(ENVIRON["OLD"]))
@@ -199,24 +193,45 @@ while IFS= read -r row; do
     echo "old text not found on line $line of $file" > "$dir/log"
   else
     make -C "$repo" RTL_DIR="$dir/rtl" BUILD_DIR="$dir" test-one TEST="$test" < /dev/null > "$dir/log" 2>&1
-    # Only a test that ran counts: a mutant that does not build is an error, not a kill.
     summary=$(grep -E '^tests: [0-9]+ passed, [0-9]+ failed' "$dir/log" | tail -1)
     if [[ $summary =~ ([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then
-      if [ "${BASH_REMATCH[2]}" -gt 0 ]; then
-        result=killed
-      elif [ "${BASH_REMATCH[1]}" -gt 0 ]; then
+      if [ "${BASH_REMATCH[1]}" -gt 0 ]; then
         result=survived
+      elif grep -qsE 'TEST FAILED|[Aa]ssertion .*failed' "$dir"/tests/*.log; then
+        result=killed
       fi
     fi
   fi
+  printf '%s\t%s\t%s\n' "$id" "$result" "$test" > "$dir/result"
+}
+export -f run_row
+export repo
 
-  if [ $result = killed ]; then
+mkdir -p build/mutants
+rows=()
+while IFS= read -r row; do
+  [[ -z $row || $row == '#'* || $row == id$'\t'* ]] && continue
+  id=${row%%$'\t'*}
+  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qxF "$id"; then
+    continue
+  fi
+  rows+=("$row")
+done < "$table"
+
+printf '%s\0' "${rows[@]}" | xargs -0 -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_row "$1"' _ {}
+
+passed=0
+failed=0
+for row in "${rows[@]}"; do
+  id=${row%%$'\t'*}
+  line=$(cat "build/mutants/$id/result" 2>/dev/null || printf '%s\terror\t-\n' "$id")
+  echo "$line"
+  if [[ $line == *$'\t'killed$'\t'* ]]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
   fi
-  printf '%s\t%s\t%s\n' "$id" "$result" "$test" | tee -a "$results"
-done < "$table"
+done
 
 echo "mutants: $passed passed, $failed failed"
 [ $failed -eq 0 ]

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Runs the tests of dv/tests.list and the unit benches, and prints the summary.
 # usage: run_tests.sh BUILD_DIR JOBS [TEST]
+# With TEST, only its first line in dv/tests.list runs.
 set -uo pipefail
 
 build_dir=$1
@@ -15,8 +16,8 @@ run_one() {
   local log=$log_dir/${name}_${build}_${seed}.log
   local bin=$build_dir/sim_$build/Vamu_tb
   local args=(+TEST="$name" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
-  if [ "$name" = exec_unit ]; then
-    bin=$build_dir/exec_unit/Vamu_exec_tb
+  if [ "$name" = exec_unit ] || [ "$name" = exec_unit_macro ]; then
+    bin=$build_dir/$name/Vamu_exec_tb
     args=(+SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
   fi
   if [ ! -x "$bin" ]; then
@@ -26,7 +27,8 @@ run_one() {
   fi
   timeout 900 "$bin" "${args[@]}" > "$log" 2>&1
   local rc=$?
-  if [ $rc -eq 0 ] && grep -q "^TEST PASSED $name\b" "$log"; then
+  [ $rc -eq 124 ] && echo "TIMEOUT after 900 s of wall clock" >> "$log"
+  if [ $rc -eq 0 ] && grep -q "^TEST PASSED ${name%_macro}\b" "$log"; then
     echo "PASS" > "$log_dir/${name}_${build}_${seed}.result"
   else
     echo "FAIL" > "$log_dir/${name}_${build}_${seed}.result"
@@ -40,7 +42,8 @@ export log_dir build_dir
   grep -v '^\s*#' dv/tests.list | grep -v '^\s*$'
   echo "exec_unit unit 1"
   echo "exec_unit unit 2"
-} | awk -v only="$only" 'only == "" || $1 == only' > "$log_dir/selected.list"
+  echo "exec_unit_macro unit 1"
+} | awk -v only="$only" 'only == "" || ($1 == only && !seen++)' > "$log_dir/selected.list"
 
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' < "$log_dir/selected.list"
 
