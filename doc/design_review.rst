@@ -36,8 +36,8 @@ interface specification.
      - high
      - A line matched in I1 or I2 is pinned, and the evictor skips pinned
        lines.
-     - ``evict_under_hits`` (small build, constant eviction, ownership
-       assertion on).
+     - ``evict_hits`` (small build, constant eviction, ownership checks
+       of the home model on).
    * - DR3
      - A snoop arrives after Grant and GrantAck but before the fill is
        written. It is answered as a miss, or a fast-path hit reads stale RAM.
@@ -51,8 +51,8 @@ interface specification.
      - high
      - Line store write mask of four 16-bit lanes per word. Ops write their
        own lanes, and hazards and forwarding are per lane.
-     - ``lanes_one_word`` (integer halves of one word). FP lanes:
-       ``lanes_one_word_fp``, not written yet.
+     - ``exec_unit`` (unit), lanes phase: integer halves of one word and
+       adjacent words. FP lanes: not written yet.
    * - DR5
      - An op reads the RAM in the cycle an older op writes the same word, and
        the writer has left the pipeline by the reader's E2. Neither the RAM
@@ -60,8 +60,8 @@ interface specification.
      - high
      - Forwarding from E3, E4, E5 and a retire register that holds the write
        made in the cycle of the read.
-     - ``dependent_spacing`` (unit), spacings 1 to 6 for integer ops. FP
-       spacings not written yet.
+     - ``exec_unit`` (unit), spacing phase: spacings 1 to 6 for integer
+       ops. FP spacings: not written yet.
    * - DR6
      - A snoop finds L held with an empty chain. A request to L in I2 a cycle
        later fast-paths and writes after the snoop read the data. The update
@@ -77,7 +77,8 @@ interface specification.
        The fill is never written, and later ops read the slot's previous line.
      - high
      - A fill writes all 512 bits whatever its op does.
-     - ``cas_fail_first_op``. ``wait_first_op``: not written yet.
+     - ``fill_first_op_writes_nothing``, and the fill phase of ``exec_unit``
+       (unit). A wait as the first op: not written yet.
    * - DR8
      - The unit is reset alone while the home and fabric run. Peers keep old
        credits and overflow our buffers, the home still thinks we own dirty
@@ -86,8 +87,8 @@ interface specification.
      - Link-up outputs per side, peers zero their credits while low. PREADY
        low until the synchronized reset releases. An APB drain before a
        planned reset. The loss without drain is specified.
-     - ``reset_mid_traffic``, ``reset_first_access``. ``drain_then_reset``:
-       not written yet.
+     - ``reset_mid_traffic``, ``reset_first_cycle``. ``drain`` is written
+       and fails, because the drain is not built.
    * - DR9
      - Our WriteBack crosses a snoop for L. The home acks the WriteBack before
        the snoop reaches our CAM, a chained request refetches L, and the
@@ -133,7 +134,7 @@ interface specification.
        cycle.
      - high
      - The evictor runs while Invalid plus Evicting lines are fewer than 40
-       and a writeback id is free. Fill buffer of 4 lines.
+       and a writeback id is free. Fill buffer of 8 lines (see DR21).
      - ``cold_line_stream``, 2,256 ops or more.
    * - DR15
      - L is dirty with an empty chain. A snoop closes L and waits for the read
@@ -203,11 +204,28 @@ interface specification.
      - none
      - The drain needs the fabric to return its unspent request credits with
        CREDIT_RETURN flits (opcode 0xF), for DR19.
-     - ``credit_return_flit`` (outside a drain the credit comes back).
+     - ``credit_return`` (outside a drain the credit comes back).
        ``drain_unspent_credits``: not written yet.
    * - D3
      - The default build must include FP add and the sync engine.
      - none
      - FP_EN and SYNC_EN default to 0 in amu_top until amu_fp_add and
        amu_sync land, so the default build claims no feature it lacks.
-     - ``unsupported_ops`` and ``feature_bits`` in all four builds.
+     - ``decode_errors`` and ``regs`` in the build without either. The
+       other three builds: not run yet.
+   * - DR21
+     - Found by ``cold_line_stream``. A fill buffer stays busy about 11
+       cycles from the Grant beat to its credit coming back, so 4 buffers
+       allow about 0.36 Grants per cycle. The cold stream measured 0.364.
+     - high
+     - 8 fill buffers and 8 GNT credits. The stream measures 0.519.
+     - ``cold_line_stream``.
+   * - DR22
+     - Found by ``grant_error`` on the small build. A request to L waits in
+       the ingress FIFO because the request table is full. Grant with error
+       for L arrives, the line fails and stops matching, and the waiting
+       request later refetches L instead of failing.
+     - medium
+     - The Grant with error marks every request to L still in the ingress
+       FIFO, and those are answered ERR_FETCH.
+     - ``grant_error`` (small build).
