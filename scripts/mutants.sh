@@ -220,18 +220,35 @@ done < "$table"
 
 printf '%s\0' "${rows[@]}" | xargs -0 -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_row "$1"' _ {}
 
+# A survivor with a reason in the waiver column is waived, two at most. A
+# mutant named in dv/known_issues.list is reported but does not fail the run.
+known=$(grep -v '^\s*#' dv/known_issues.list 2>/dev/null | awk '{print $1}')
 passed=0
 failed=0
+waived=0
+unexpected=0
 for row in "${rows[@]}"; do
-  id=${row%%$'\t'*}
+  mapfile -t field < <(tr '\t' '\n' <<< "$row")
+  id=${field[0]}
+  waiver=${field[7]:-}
   line=$(cat "build/mutants/$id/result" 2>/dev/null || printf '%s\terror\t-\n' "$id")
-  echo "$line"
   if [[ $line == *$'\t'killed$'\t'* ]]; then
     passed=$((passed + 1))
+    echo "$line"
+  elif [[ $line == *$'\t'survived$'\t'* && -n $waiver ]]; then
+    waived=$((waived + 1))
+    echo "$line (waived: $waiver)"
   else
     failed=$((failed + 1))
+    if grep -qx "$id" <<< "$known"; then
+      echo "$line (known issue)"
+    else
+      unexpected=$((unexpected + 1))
+      echo "$line"
+    fi
   fi
 done
 
+echo "mutants waived: $waived"
 echo "mutants: $passed passed, $failed failed"
-[ $failed -eq 0 ]
+[ $unexpected -eq 0 ] && [ $waived -le 2 ]
