@@ -114,6 +114,8 @@ module amu_coh_req
   logic                                rsp_take;
   logic                                rsp_overrun;
   logic                                rsp_retry;
+  logic                                retry_hit;
+  logic                                retry_stray;
   logic                                wb_ack_beat;
   logic                                wb_ack_hit;
   logic                                wb_ack_stray;
@@ -141,6 +143,10 @@ module amu_coh_req
       .gnt_hit_o        (gnt_hit),
       .gnt_slot_o       (gnt_slot),
       .gnt_line_addr_o  (gnt_line_addr),
+      .retry_valid_i    (rsp_retry),
+      .retry_id_i       (home_rsp_flit_i.id),
+      .retry_hit_o      (retry_hit),
+      .retry_backoff_i  (retry_backoff_i),
       .idle_o           (fetch_idle)
   );
 
@@ -308,8 +314,8 @@ module amu_coh_req
   assign wb_ack_beat = rsp_take && home_rsp_flit_i.kind == HRSP_WB_ACK;
   assign wb_ack_stray = wb_ack_beat && !wb_ack_hit;
 
-  // Retry is not built, so a Retry beat is a protocol error.
   assign rsp_retry = rsp_take && home_rsp_flit_i.kind == HRSP_RETRY;
+  assign retry_stray = rsp_retry && !retry_hit;
 
   assign rsp_credit_d = link_up_i && rsp_held_q < rsp_count_t'(HRSP_CREDITS);
 
@@ -343,7 +349,7 @@ module amu_coh_req
     if (!rst_ni) begin
       proto_err_q <= 1'b0;
     end else begin
-      proto_err_q <= gnt_overrun || gnt_stray || rsp_overrun || rsp_retry || wb_ack_stray
+      proto_err_q <= gnt_overrun || gnt_stray || rsp_overrun || retry_stray || wb_ack_stray
                      || snp_beat;
     end
   end
@@ -355,7 +361,7 @@ module amu_coh_req
 
   // UNUSED INPUTS
   logic unused_inputs;
-  assign unused_inputs = ^{home_snp_flit_i, retry_backoff_i};
+  assign unused_inputs = ^{home_snp_flit_i};
 
   // ASSERTIONS
   `AMU_ASSERT(a_gnt_held_range, gnt_held_q <= gnt_count_t'(GNT_CREDITS))

@@ -19,9 +19,13 @@ module amu_fetch_slots
     input  logic               home_req_credit_i,
     input  logic               gnt_valid_i,        // Grant beat taken on a GNT credit
     input  fetch_id_t          gnt_id_i,
-    output logic               gnt_hit_o,          // names a busy fetch slot, which is freed
+    output logic               gnt_hit_o,          // slot waiting for its Grant, now freed
     output slot_t              gnt_slot_o,
     output line_addr_t         gnt_line_addr_o,
+    input  logic               retry_valid_i,      // Retry beat taken on an RSP credit
+    input  home_id_t           retry_id_i,
+    output logic               retry_hit_o,        // names a slot waiting for its Grant
+    input  backoff_t           retry_backoff_i,    // never 0
     output logic               idle_o
 );
 
@@ -39,6 +43,8 @@ module amu_fetch_slots
   fetch_entry_t                         incoming;
 
   // SELECTION
+  logic                                 resend;
+  logic                                 send_new;
   logic                                 candidate_valid;
   fetch_entry_t                         candidate;
   logic                                 credit_available;
@@ -56,6 +62,19 @@ module amu_fetch_slots
   slot_t              [FETCH_SLOTS-1:0] slot_q;
   line_addr_t         [FETCH_SLOTS-1:0] line_addr_q;
 
+  // RETRY BACKOFF
+  logic               [FETCH_SLOTS-1:0] retry_select;
+  logic               [FETCH_SLOTS-1:0] retried;
+  logic               [FETCH_SLOTS-1:0] backoff_q;  // waiting out a Retry
+  logic               [FETCH_SLOTS-1:0] backoff_d;
+  logic               [FETCH_SLOTS-1:0] due_q;  // backoff over, resend allowed
+  logic               [FETCH_SLOTS-1:0] due_d;
+  logic               [FETCH_SLOTS-1:0] due_first;
+  logic               [FETCH_SLOTS-1:0] resent;
+  backoff_t           [FETCH_SLOTS-1:0] wait_q;
+  backoff_t           [FETCH_SLOTS-1:0] wait_d;
+  fetch_id_t                            resend_id;
+
   // REQ FLIT
   logic                                 req_valid_q;
   amu_home_req_flit_t                   req_flit_q;
@@ -65,8 +84,8 @@ module amu_fetch_slots
   // once and never enters the queue.
   assign incoming.slot = fetch_i.slot;
   assign incoming.line_addr = fetch_i.line_addr;
-  assign queue_push = fetch_i.valid && !(queue_empty && send);
-  assign queue_pop = !queue_empty && send;
+  assign queue_push = fetch_i.valid && !(queue_empty && send_new);
+  assign queue_pop = !queue_empty && send_new;
 
   amu_coh_ram_fifo #(
       .DEPTH(LINES),
@@ -114,30 +133,64 @@ module amu_fetch_slots
       .available_o(credit_available)
   );
 
-  assign send = candidate_valid && free_any && credit_available;
+  // A resend takes the REQ channel ahead of a new fetch, which waits a cycle.
+  assign resend = (|due_q) && credit_available;
+  assign send_new = candidate_valid && free_any && credit_available && !resend;
+  assign send = resend || send_new;
 
-  // GRANT LOOKUP
+  // GRANT AND RETRY LOOKUP
+  // Only a slot whose ReadUnique is outstanding takes a Grant or a Retry.
   always_comb begin
     gnt_slot_o = '0;
     gnt_line_addr_o = '0;
     for (int i = 0; i < FETCH_SLOTS; i++) begin
       gnt_select[i] = gnt_id_i == fetch_id_t'(i);
-      alloc[i] = send && free_onehot[i];
-      granted[i] = gnt_valid_i && gnt_select[i] && busy_q[i];
+      retry_select[i] = retry_id_i == home_id_t'(i);
+      alloc[i] = send_new && free_onehot[i];
+      granted[i] = gnt_valid_i && gnt_select[i] && busy_q[i] && !backoff_q[i];
+      retried[i] = retry_valid_i && retry_select[i] && busy_q[i] && !backoff_q[i];
       gnt_slot_o |= gnt_select[i] ? slot_q[i] : '0;
       gnt_line_addr_o |= gnt_select[i] ? line_addr_q[i] : '0;
     end
   end
 
   assign gnt_hit_o = |granted;
+  assign retry_hit_o = |retried;
   assign busy_d = (busy_q & ~granted) | alloc;
+
+  // BACKOFF
+  // A Retry valid on RSP in cycle r loads the count with backoff - 1, and the
+  // slot is due once the count is 1 or less, so the ReadUnique is valid on
+  // REQ from cycle r + backoff. The lowest due slot is resent.
+  always_comb begin
+    resend_id = '0;
+    for (int i = 0; i < FETCH_SLOTS; i++) begin
+      due_first[i] = due_q[i] && !(|(due_q & ~({FETCH_SLOTS{1'b1}} << i)));
+      resend_id |= due_first[i] ? fetch_id_t'(i) : '0;
+      resent[i] = resend && due_first[i];
+      backoff_d[i] = (backoff_q[i] || retried[i]) && !resent[i];
+      wait_d[i] = wait_q[i];
+      if (retried[i]) begin
+        wait_d[i] = retry_backoff_i - backoff_t'(1);
+      end else if (wait_q[i] != '0) begin
+        wait_d[i] = wait_q[i] - backoff_t'(1);
+      end
+      due_d[i] = backoff_d[i] && wait_d[i] <= backoff_t'(1);
+    end
+  end
 
   // SLOT STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
+      busy_q    <= '0;
+      backoff_q <= '0;
+      due_q     <= '0;
+      wait_q    <= '0;
     end else begin
-      busy_q <= busy_d;
+      busy_q    <= busy_d;
+      backoff_q <= backoff_d;
+      due_q     <= due_d;
+      wait_q    <= wait_d;
     end
   end
 
@@ -160,7 +213,10 @@ module amu_fetch_slots
   end
 
   always_ff @(posedge clk_i) begin
-    if (send) begin
+    if (resend) begin
+      req_flit_q.id <= resend_id;
+      req_flit_q.line_addr <= line_addr_q[resend_id];
+    end else if (send_new) begin
       req_flit_q.id <= free_id;
       req_flit_q.line_addr <= candidate.line_addr;
     end
@@ -178,6 +234,11 @@ module amu_fetch_slots
   `AMU_ASSERT(a_fetch_id_range, home_req_valid_o |-> 32'(home_req_flit_o.id) < FETCH_SLOTS)
   `AMU_ASSERT(a_fetch_slot_range, fetch_i.valid |-> 32'(fetch_i.slot) < LINES)
   `AMU_ASSERT(a_fetch_in_order, queue_pop |-> !fetch_i.valid || queue_push)
+  `AMU_ASSERT(a_fetch_retry_onehot, $onehot0(retried))
+  `AMU_ASSERT(a_fetch_backoff_busy, (backoff_q & ~busy_q) == '0)
+  `AMU_ASSERT(a_fetch_due_in_backoff, (due_q & ~backoff_q) == '0)
+  `AMU_ASSERT(a_fetch_resend_due, resend |-> due_q[resend_id])
+  `AMU_ASSERT(a_fetch_backoff_nonzero, retry_valid_i |-> retry_backoff_i != '0)
   `AMU_ASSERT_KNOWN(a_fetch_valid_known, fetch_i.valid)
   `AMU_ASSERT_KNOWN(a_fetch_req_valid_known, home_req_valid_o)
 
@@ -193,7 +254,7 @@ module amu_fetch_slots
       check_fetching_q <= '0;
     end else begin
       for (int i = 0; i < FETCH_SLOTS; i++) begin
-        if (granted[i]) begin
+        if (granted[i] || retried[i]) begin
           check_sent_q[i] <= 1'b0;
         end
         if (home_req_valid_o && home_req_flit_o.id == fetch_id_t'(i)) begin
@@ -218,6 +279,8 @@ module amu_fetch_slots
     `AMU_ASSERT(a_fetch_req_slot_busy,
                 (home_req_valid_o && home_req_flit_o.id == fetch_id_t'(i)) |-> busy_q[i])
     `AMU_ASSERT(a_fetch_busy_until_grant, (check_sent_q[i] && !granted[i]) |=> busy_q[i])
+    `AMU_ASSERT(a_fetch_retry_after_read, retried[i] |-> check_sent_q[i])
+    `AMU_ASSERT(a_fetch_no_read_in_backoff, backoff_q[i] |-> !check_sent_q[i])
   end
 
   for (genvar l = 0; l < LINES; l++) begin : g_line_checks

@@ -257,8 +257,10 @@ module amu_line_dir
   // I2 RE-READ AND DECISION
   // The record is read again because a grant, WbAck or eviction may have
   // changed it since the search.
+  // A hit whose line took its Grant with error after the search joins the
+  // failed chain. The request was on the port before that Grant, so it fails.
   assign i2_is_err = i2_issue_q.status != ST_OK;
-  assign i2_match  = i2_hit_q && line_valid[i2_slot_q];
+  assign i2_match  = i2_hit_q && (line_valid[i2_slot_q] || failed_q[i2_slot_q]);
 
   always_comb begin
     i2_fast = 1'b0;
@@ -712,6 +714,7 @@ module amu_line_dir
   `AMU_ASSERT(ErrChainHeadTail, !err_single_q || (err_nonempty_q && err_head_q == err_tail_q))
   `AMU_ASSERT(FetchingHasChain, &fetching_has_chain)
   `AMU_ASSERT(FailedOnlyFetching, &fail_only_fetching)
+  `AMU_ASSERT(FailedAppendNotCleaned, i2_append && failed_q[i2_slot_q] |-> !cleanup_oh[i2_slot_q])
   `AMU_ASSERT(SpareCount, spare_q == spare_count)
   `AMU_ASSERT(AllocSlotInvalid, alloc_avail_q |-> state_q[alloc_slot_q] == LINE_INVALID)
   `AMU_ASSERT(PopNonEmpty, p2_line |-> nonempty_q[p2_slot])

@@ -23,7 +23,7 @@ and returns ownership from the home directory over a second port, and answers on
 | Integer atomics (swap, CAS, add, and, or, xor, signed and unsigned min and max, 32 and 64 bits) | built and tested at the top level |
 | Ownership: ReadUnique, Grant, Grant with error, GrantAck, WriteBack, Evict, WbAck | built and tested at the top level |
 | Decode errors, error status, first-error capture and interrupt | built and tested at the top level |
-| Retry on the home port | not built |
+| Retry on the home port, with the configured backoff | built and tested at the top level |
 | Snoop handling | not built; the unit returns no snoop credits, so the home cannot snoop it |
 | FP32 and BF16 atomic add | not built |
 | Barriers and wait-on-address monitor | not built |
@@ -62,7 +62,6 @@ Tests listed in `dv/known_issues.list` run in every `make test` and are reported
 
 | item | reason |
 |---|---|
-| `retry`, `reset_first_cycle`, `random` fail | Retry is not built: a Retried ReadUnique is never resent, so the request hangs. The random streams pass with Retry injection off (`+RETRY_PERCENT=0`). |
 | `drain` fails | the drain command is not built |
 | FP_EN and SYNC_EN default to 0 | the FP adder and the synchronization engine are not built; setting either to 1 stops elaboration |
 | snoop handling, power control, barriers, wait monitor, FP add | not built |
