@@ -119,6 +119,7 @@ FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 
 synth:
 	$(FLOW_MAKE) synth
+	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl
 
 pnr:
 	$(FLOW_MAKE)

@@ -16,6 +16,12 @@ export VERILOG_TOP_PARAMS ?=
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Each module is mapped by its own ABC run with the area script. The flow's
+# mapping ABC runs whatever -noabc says, and on the flat design, or with the
+# speed script, its choice computation takes over 20 minutes on the line
+# directory's tag compares and slot decoders.
+export SYNTH_HIERARCHICAL = 1
+export ABC_AREA = 1
 # The platform adder map is left out, so that Yosys maps the adders itself.
 export ADDER_MAP_FILE :=
 
