@@ -103,14 +103,16 @@ test-one: $(RTL_LIST)
 	@scripts/run_tests.sh $(BUILD_DIR) 1 $(TEST)
 
 # PROTOCOL MODELS (outside CI)
+# A model that runs past five minutes fails.
 model:
 	@mkdir -p $(BUILD_DIR)/model
-	@for m in model/*.m; do \
-	  n=$$(basename $$m .m); \
-	  echo "model: $$n"; \
-	  rumur --output $(BUILD_DIR)/model/$$n.c $$m; \
-	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$n $(BUILD_DIR)/model/$$n.c -lpthread; \
-	  timeout 300 $(BUILD_DIR)/model/$$n | tee $(BUILD_DIR)/model/$$n.log | tail -15; \
+	@for m in amu_protocol amu_pipeline; do \
+	  echo "model: $$m"; \
+	  rumur --pack-state off --threads 4 --output $(BUILD_DIR)/model/$$m.c model/$$m.m; \
+	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$m $(BUILD_DIR)/model/$$m.c -lpthread; \
+	  timeout 300 $(BUILD_DIR)/model/$$m > $(BUILD_DIR)/model/$$m.log 2>&1 || \
+	    { tail -30 $(BUILD_DIR)/model/$$m.log; exit 1; }; \
+	  grep -A3 "^Status:" $(BUILD_DIR)/model/$$m.log; \
 	done
 
 # SYNTHESIS AND LAYOUT (outside CI)

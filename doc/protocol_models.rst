@@ -1,0 +1,501 @@
+Protocol models
+===============
+
+We model-checked the ownership protocol of the home port and the pipeline
+that reads and writes line state before the snoop and retry logic of
+``amu_coh_req`` was written. There are two Murphi models in ``model/``, both
+checked with rumur:
+
+* ``amu_protocol.m`` works at the level of messages. It holds one line, two
+  requesters that both follow the rules of this unit, the home directory with
+  its memory, and the six home channels of each requester.
+* ``amu_pipeline.m`` works cycle by cycle. It holds I1 and I2, P1 and P2, E1
+  to E5 with forwarding, the line directory with its chains, the evictor, the
+  snoop close and release, and the line store read port.
+
+Each model carries a set of switches, all true in the checked model. Setting
+one false brings back the rule as it stood before a fix, and the checker then
+finds the counterexample listed under `Counterexamples and tests`_.
+
+Running the models
+------------------
+
+``make model`` builds and runs both models outside CI. For each model it runs::
+
+   rumur --pack-state off --threads 4 --output build/model/X.c model/X.m
+   cc -O2 -mcx16 -o build/model/X build/model/X.c -lpthread
+   build/model/X
+
+The verifier exits non-zero on any error, including a cover property that was
+never hit, so every cover below is also a check that its case is reachable.
+
+.. list-table:: Results (rumur v2025.02.02, gcc -O2 -mcx16, 4 threads, 8-core machine shared with other builds, load about 9)
+   :header-rows: 1
+
+   * - model
+     - states
+     - rules fired
+     - run time
+     - result
+   * - ``amu_protocol``
+     - 2,850,176
+     - 12,385,984
+     - 80 s (30 s search, 50 s liveness)
+     - no error, 18 covers hit
+   * - ``amu_pipeline``
+     - 446,516
+     - 7,047,088
+     - 189 s (68 s search, 121 s liveness)
+     - no error, 21 covers hit
+
+Times are wall clock from ``time build/model/X``. The liveness pass runs on
+one thread and takes most of the pipeline run.
+
+Protocol model
+--------------
+
+Contents
+~~~~~~~~
+
+Each requester has one line with its line store value, fill buffer, fetch
+slot, writeback, snoop state and a chain of up to 2 waiting ops, of which one
+can be in flight. An op either increments the value modulo 4 or writes
+nothing (a failed compare-and-swap). Both requesters run the rules of this
+unit, so the competitor is as aggressive as we are and the model is
+symmetric in the two.
+
+Requester rules:
+
+* A request joins the chain. A miss starts a fetch. A request to an Evicting
+  line waits for the WbAck, and one to a snoop-closed line waits for the
+  release. Both then refetch.
+* ReadUnique, Retry into backoff (the length is nondeterministic), resend.
+* Grant or Grant with error. GrantAck goes out with both. A Grant with error
+  answers every chained op with an error. A Grant makes the line Filling.
+* The head op of a Filling line issues with its fill. Its write makes the line
+  UniqueClean or UniqueDirty.
+* Eviction of a held, quiet line sends WriteBack (dirty) or Evict (clean). The
+  data stay until WbAck.
+* Snoop: answered at once for an Evicting line (with data if dirty). A held
+  or Filling line is closed, waits for its op in flight, issues its Filling
+  head or one waiting op if needed, then answers and invalidates. A remaining
+  chain refetches.
+* Drain: intake stops, the ops finish and the line is written back. A reset
+  may follow once the unit is drained.
+
+Home rules:
+
+* A ReadUnique is refused with Retry while the line is being granted or
+  snooped, and may be refused at any time.
+* Otherwise the home grants from memory (Grant or Grant with error), or
+  snoops the owner and grants once it has the answer.
+* No snoop to a requester before its GrantAck.
+* A WriteBack or Evict from the owner updates memory (WriteBack only) and is
+  acked. One that arrives while the home's snoop to that requester is
+  unanswered waits until the answer. One from a requester that is no longer
+  the owner is stale. It is dropped and acked.
+
+Channels
+~~~~~~~~
+
+Each requester has REQ, WB and SRSP towards the home and GNT, RSP and SNP from
+it. We assume the fabric keeps order within a channel and gives none across
+channels. The model holds one message per channel and every send asserts that
+the channel is empty. That assertion holds, so for one line no channel ever
+holds two messages, and a deeper FIFO would add no behaviour. A message that
+the receiving state does not expect is an ``error``.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - how
+     - result
+   * - at most one owner
+     - invariant, no two requesters Filling, UniqueClean or UniqueDirty
+     - pass
+   * - holder is the owner at the home
+     - invariant
+     - pass
+   * - data
+     - every op reads the last written value (ghost), a held line carries it,
+       a clean line equals memory, memory holds it when nobody owns the line
+     - pass
+   * - per-requester order
+     - ghost sequence number per op, checked when the op is answered
+     - pass
+   * - unexpected message
+     - ``error`` in every receive rule
+     - pass
+   * - progress per tenure
+     - a line is never released without an op performed since its Grant
+     - pass
+   * - progress per snoop
+     - a snoop that finds ops pending is answered only after one of them
+       completed
+     - pass
+   * - no fetch while our writeback is outstanding
+     - assertion at ReadUnique and at fetch start
+     - pass
+   * - drain and reset
+     - at reset after drain, no home message to us is in flight and the home
+       counts us as owner of nothing, unless our snoop answer is still on SRSP
+     - pass
+   * - deadlock
+     - rumur stuttering deadlock check
+     - pass
+   * - liveness
+     - from every reachable state, a state with no op pending at either
+       requester is reachable
+     - pass
+
+The liveness property is of the form "can always complete", not "always
+completes". The home may refuse a ReadUnique forever in the model, so fair
+eventual completion does not hold without a fairness assumption on the home.
+The two progress checks cover what our side controls: every tenure and every
+snoop that finds work does at least one op.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+* One line, and two requesters that follow our rules. A competitor with other
+  rules reaches us only through the home, whose behaviour towards us is
+  already nondeterministic.
+* Backoff length, latencies and credits, beyond one message per channel.
+* Values modulo 4, sequence numbers modulo 4, two waiting ops and one op in
+  flight per requester.
+* Fetch slots, writeback ids and their exhaustion, which need several lines.
+* Reset without drain, and the APB registers.
+* A snoop that the home sends without a reason (a recall). Every snoop in the
+  model comes from the other requester's ReadUnique.
+
+Pipeline model
+--------------
+
+Contents
+~~~~~~~~
+
+One rule firing is one clock cycle, and its parameters are the inputs of that
+cycle: a request on the port, one home event (Grant, snoop, snoop to another
+line, WbAck), whether the evictor starts an eviction, and what other lines do.
+Every register holds what the architecture gives it:
+
+* Port and I1 (head register, CAM search, compare with the allocation in I2),
+  I2 (re-read of the line record, entry allocation, miss allocation, append
+  or fast path).
+* P1 picking from the registered ready vector (fills and snooped lines first,
+  round robin with other lines), P2 reading and advancing the head. A line
+  picked in consecutive cycles gets the head that the previous P2 advanced,
+  which is the head bypass.
+* E1 line store read (read-old), E2 forwarding from E3, E4, E5 and the retire
+  register and the ALU, E3 response and entry release, E5 write and line
+  event.
+* Line records with state, chain head and tail, in-flight count, fill buffer,
+  snoop state, forced op and release read wait. Entries with their next
+  pointer.
+* The evictor with pin, chain, in-flight and snoop conditions, marking the line
+  Evicting in the pick cycle. Victim read for a dirty line, then WriteBack.
+* Snoop lookup on the shared CAM port (I1 waits), close, forced op, release
+  read on the read port (op reads first, a release read that has waited 3
+  cycles holds issue for one cycle), answer, invalidate or refetch.
+
+Sizes: 2 line slots, 3 entries, one line address. Other lines are abstracted
+as inputs: a line in the same priority class as ours that P1 serves in turn,
+a fast-path op of another line that takes E1 and the read port, and a snoop
+to another line that takes the CAM port. Values are modulo 2 and sequence
+numbers modulo 4. Ops with an even sequence number increment the word and the
+others write nothing, so runs hold both clean and dirty lines and two writers
+can be in flight for forwarding.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - how
+     - result
+   * - no op writes a line that is not Filling, UniqueClean or UniqueDirty
+     - ``error`` at E5, also a check that the slot still holds the op's line
+     - pass
+   * - release after every op issued up to the close has written
+     - at the release, no op of the line in E1 to E5 and none issuing, and
+       the in-flight count matches the pipeline (invariant)
+     - pass
+   * - every chained entry issues
+     - invariant that every table entry lies on exactly one chain, invariant
+       that a line with a chain is never Invalid, and liveness that a state
+       with no chained entry is always reachable
+     - pass
+   * - no eviction of a pinned line, a line with an op in flight or a
+       snoop-closed line
+     - assertions at the pick, and a check that no fetch of a line starts
+       while its writeback is outstanding
+     - pass
+   * - a Filling line snooped before its head issued still performs one op
+     - progress-per-snoop assertion at the release, and a cover of the case
+     - pass
+   * - per-line order
+     - ghost sequence number checked in E2
+     - pass
+   * - data
+     - the old value in E2 equals the ghost value, the snoop answer, the
+       WriteBack and the Grant carry it
+     - pass
+   * - one slot per line
+     - invariant
+     - pass
+   * - snoop bound
+     - snoop age counter, at most 15 cycles from SNP to SRSP, and a cover
+       that 15 is reached
+     - pass, tight
+   * - deadlock
+     - rumur stuttering deadlock check
+     - pass
+
+The worst case for the snoop bound in the model is a held line with ops
+waiting and none in flight, with the snoop on SNP in cycle 0. The snoop is
+looked up in cycle 1. P1 serves another line of the top class in cycle 2 and
+picks ours in cycle 3, P2 issues the op in cycle 4 and it writes in E5 in
+cycle 9. Fast-path ops of another line hold the read port in cycles 10 to 13,
+and issue is held in cycle 13. The release read takes the port in cycle 14,
+and the answer is on SRSP in cycle 15.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+We tried two line addresses with 2 entries and values modulo 2. The search
+passed 8.8 million states in 10 minutes without finishing, and more than 3.6
+million states lie within 25 cycles of reset, so we replaced the second line
+by the inputs above. This leaves out:
+
+* The second line's own fills, releases and victim reads on the read port,
+  its entries, and its share in holding issue for a release read.
+* The I2 wait for an Invalid slot, which one address cannot reach.
+* Lanes and words (one word per line), the FP adder and its issue stall, the
+  payload RAM, the response sender and response credits.
+* Fetch slots and Retry (a Grant may arrive in any cycle after the fetch
+  starts), writeback ids and WB and SRSP credits (always available).
+* Grant with error, wait-on-address monitor keys and the APB drain.
+* The ingress FIFO. The fabric sends a request only in a cycle after which the
+  head register is free.
+* The evictor's low-water condition and clock sweep. The evictor may start an
+  eviction of an eligible line in any cycle, which covers every setting.
+* Snoops more than one at a time. A snoop arrives only when the previous one
+  has been looked up.
+* Stale reads two writes back, which values modulo 2 cannot show.
+
+Decisions for the specification
+-------------------------------
+
+D1. Evictor
+   The evictor picks only a line that is UniqueClean or UniqueDirty, not
+   pinned by I1 or I2, with an empty chain, no op in E1 to E5 and no snoop
+   close. It makes no pick in a cycle in which the CAM serves a snoop, because
+   that lookup can close the same line in the same cycle. The pick marks the
+   line Evicting at the end of the pick cycle, so a snoop looked up from the
+   next cycle on follows the rule for a writeback outstanding.
+
+D2. Snoop to a Filling line
+   The line is closed at its lookup. If its head has not issued, the head
+   issues with its fill in the top priority class, and the release waits for
+   that op's E5 write. GrantAck is not delayed.
+
+D3. Snoop to a held line
+   The line is closed at its lookup. Ops issued up to and including the cycle
+   of the lookup, by P2 or by the I2 fast path, complete before the release.
+   If there are none and the chain is not empty (counting an append in the
+   cycle of the lookup), exactly one waiting op issues in the top priority
+   class and the release waits for its E5 write. No other op of the line
+   issues after the close. With D2 every ownership tenure already performs one
+   op, so two requesters cannot take the line from each other without work
+   even without the forced op. The forced op is what makes every snoop that
+   finds ops pending complete one of them.
+
+D4. P2 checks the line record of its own cycle
+   The ready vector is registered, so P2 acts on readiness that is two cycles
+   old. P2 issues its pick only if in its own cycle the line is UniqueClean or
+   UniqueDirty and not closed, or closed with its one allowed op still to
+   issue, or Filling with its head not yet issued (the head then issues with
+   the fill). Otherwise P2 issues nothing that cycle. A line picked twice in a
+   row while Filling, or closed between pick and issue, must not issue a
+   second op.
+
+D5. A slot freed in the cycle of an append
+   When a WbAck or a snoop release frees a slot in the cycle in which I2
+   appends a request to that line, the slot becomes a fetch of the line with
+   its chain, not Invalid. The next state is decided from the chain after
+   that cycle's append.
+
+D6. Release read
+   The release read is made no earlier than the cycle after the line's last
+   E5 write, because the line store returns old data for a read in the cycle
+   of a write. A clean line is answered without a read. A release read that
+   has been refused the port for 3 cycles holds issue (P2 and the fast path)
+   for one cycle, so it reads in the cycle after, having waited at most 4
+   cycles.
+
+D7. Snoop bound
+   P1 serves the top priority class (fills and snooped lines) round robin. A
+   fixed order would let a stream of fills to other lines hold back a snooped
+   line without limit. The model gives 15 cycles with one competing line. At
+   full size we add up to 3 cycles for other snoops queued at the CAM (4 SNP
+   credits), up to 6 more P1 turns for other lines of the top class (4 fill
+   buffers and 3 other snooped lines, one of them already counted), up to 3
+   cycles for other release reads ahead of ours, and 1 cycle for a GrantAck
+   on SRSP. That is 28 cycles. We propose that the specification states 32
+   cycles, the requirement's figure, with SRSP credits available.
+
+D8. Snoop to a line not held
+   A snoop that finds no slot and no writeback outstanding cannot happen with
+   a home that keeps its rules (the model reaches it only with the WbAck rule
+   broken). It is answered at once with SnpResp without data and sets
+   ERR_STATUS.PROTOCOL, as a snoop to a Fetching line does.
+
+D9. Home rules
+   The home sends no snoop for a line to us until it has our GrantAck. A
+   WriteBack or Evict of ours that reaches the home while its snoop to us on
+   that line is unanswered waits for the answer, is then stale, is dropped
+   and is WbAcked. The home accepts our WriteBack or Evict before our GrantAck
+   for the same line, because they travel on different channels. It may
+   Retry any ReadUnique, answers each ReadUnique with exactly one Grant, and
+   treats a ReadUnique from a requester it counts as owner as an error. Our
+   side never sends one, because it never fetches a line while its writeback
+   is outstanding, and a ReadUnique sent after our snoop answer is Retried
+   until the home has the answer.
+
+D10. Channel order
+   For one line at most one message is outstanding on each home channel of a
+   requester. The protocol therefore relies on no order within a channel and
+   none across channels.
+
+D11. Grant and GrantAck
+   A Grant is taken from GNT only when GrantAck can be sent on SRSP. Holding
+   GNT is safe because the home takes SRSP messages without waiting for
+   anything else.
+
+D12. Drain and reset
+   At DRAIN_DONE our answer to a snoop can still be on SRSP. DRAIN_DONE
+   therefore also waits until the credits of SRSP, WB and REQ are all back,
+   which shows that the home has taken every message we sent. The home
+   processes every message it took before our link-up falls.
+
+D13. Grant with error in the line directory
+   This is not model-checked. The line states have no state for a slot whose
+   chain is being failed. We propose that at a Grant with error the slot stops
+   matching in the CAM and P1 treats it as ready. P2 issues each of its
+   entries with ERR_FETCH and no line access, and the slot turns Invalid when
+   its chain is empty. Requests that matched the slot in I1 or I2 before that
+   append and fail, and later requests miss and fetch the line again in a new
+   slot. This gives the order-free window after the Grant beat.
+
+Counterexamples and tests
+-------------------------
+
+Each row is a counterexample that the checker finds with the switch set
+false. The fix is the decision named, and the test is the directed test that
+the top-level testbench must have.
+
+.. list-table::
+   :header-rows: 1
+
+   * - switch (model)
+     - counterexample
+     - fix
+     - test and stimulus
+   * - ``EVICT_SKIPS_CLOSED`` (both)
+     - A snoop closes dirty line L with an empty chain. The evictor then picks
+       L and sends WriteBack. The release answers with data and frees the
+       slot. A new request for L fetches it while the WriteBack is
+       outstanding.
+     - D1
+     - ``snoop_then_evict_dirty``: small build, one add to L, then a stream
+       of misses to other lines so the evictor runs every cycle, and a snoop
+       of L at each offset from 0 to 20 cycles after the add. Then an add to
+       L. Expect one answer for L with the latest value, no ReadUnique for L
+       while its WriteBack is unacked, and the right old value for the last
+       add.
+   * - ``EVICT_SKIPS_LOOKUP`` (pipeline)
+     - The snoop lookup of dirty line L and the eviction pick of L fall in one
+       cycle. L ends up Evicting and closed, the release frees the slot, and
+       a request fetches L with the WriteBack outstanding.
+     - D1
+     - ``snoop_meets_eviction_pick``: as above, with the snoop swept over
+       every cycle from 3 before to 3 after the WriteBack of L leaves, in a
+       run where L is the only eligible victim.
+   * - ``FILL_HEAD_FIRST`` (both)
+     - A snoop reaches a Filling line before its head issued. It is answered
+       clean and invalidated with no op done, and the requester can lose the
+       line every time.
+     - D2
+     - ``snoop_right_after_grant``: the home model snoops D in the cycle
+       after it receives our GrantAck, while fills of three other lines
+       arrive in the same cycles. Expect the first op of D answered with the
+       memory value before the snoop answer, and the answer carrying its
+       result.
+   * - ``FORCE_ONE_OP`` (both)
+     - A snoop finds a held line with ops waiting and none in flight. It is
+       released with no op done.
+     - D3
+     - ``snoop_held_line_with_waiting_ops``: four requests to L, the home
+       model sends the snoop at each offset from 0 to 10 cycles after the
+       Grant. Expect at least one of the four answered before the snoop
+       answer, the rest after a refetch, and old values continuing from the
+       answer's data.
+   * - ``P2_RECHECK`` (pipeline)
+     - Two requests to a cold line. P1 picks the Filling line in two
+       consecutive cycles from the old ready vector. P2 issues the head with
+       its fill and then the second op, which reads the line store before the
+       fill is written.
+     - D4
+     - ``cold_line_back_to_back``: 2, 3 and 4 requests in consecutive cycles
+       to a cold line, and the same with a snoop of the line at each offset
+       from 0 to 6 cycles after the Grant. Expect each old value to be the
+       previous op's result.
+   * - ``APPEND_POP_ONE_PLACE`` (pipeline)
+     - The append of B meets the issue of A, the last chained entry. B is
+       dropped from the chain.
+     - head and tail written in one place, with the append taking the head
+       (already specified)
+     - ``append_meets_last_issue``: one held line, request A, then B timed so
+       its I2 falls in the cycle P2 issues A, swept over 3 offsets. Expect
+       both answered in order.
+   * - ``FREE_SEES_APPEND`` (pipeline)
+     - A snoop release frees L in the cycle I2 appends a request to L. The
+       entry is left on a chain of a free slot and never issues. The same
+       happens with a WbAck.
+     - D5
+     - ``request_meets_release`` and ``request_meets_wback``: a request to L
+       at each offset from 3 cycles before to 3 cycles after the snoop answer
+       (or the WbAck) of L. Expect the request answered after a refetch with
+       the right old value.
+   * - ``HOME_ACK_WAIT`` (protocol)
+     - The home acks our WriteBack before its snoop reaches us. We free the
+       slot, and the snoop finds a line not held, or a refetch of it.
+     - D9
+     - ``writeback_crosses_snoop``: the home model delays its SNP delivery
+       and sends the snoop while our WriteBack of L is in flight. Expect
+       SnpRespData, the stale WriteBack dropped and acked after the answer,
+       and no protocol error.
+   * - ``HOME_SNP_WAIT`` (protocol)
+     - The home snoops before our GrantAck. The snoop overtakes the Grant and
+       finds the line Fetching.
+     - D9
+     - ``snoop_waits_for_grant_ack``: the home model delays GNT by 1 to 5
+       cycles after granting. Its own check fails if it snoops a line before
+       our GrantAck, and our protocol error bit must stay clear.
+
+Further tests that follow from the decisions:
+
+* ``snoop_not_held``: the home model, in a fault mode, snoops a line that was
+  never fetched. Expect SnpResp without data and ERR_STATUS.PROTOCOL set (D8).
+* ``snoop_bound_contended``: snoops to held lines with ops waiting, under fills
+  of other lines and fast-path traffic on other lines. Expect every snoop
+  answered within the bound of D7.
+* ``drain_with_snoop_answer``: start a drain while the home snoops a held line,
+  and reset in the cycle after DRAIN_DONE. Expect the home model to have taken
+  the snoop answer and no data lost (D12).

@@ -1,0 +1,937 @@
+const
+  SLOTS: 2;
+  ENTRIES: 3;
+  ADDRS: 1;
+  VALUES: 2;
+  SEQS: 4;
+  SNOOP_BOUND: 15;           -- cycles from the snoop on SNP to the answer on SRSP
+  CHECK_BOUND: true;         -- count snoop age (multiplies the state count)
+
+  -- Each switch is true in the checked model. Setting one false brings back
+  -- the rule as it stood before the fix, and the checker finds its
+  -- counterexample.
+  EVICT_SKIPS_CLOSED: true;  -- evictor leaves snoop-closed lines alone
+  EVICT_SKIPS_LOOKUP: true;  -- evictor makes no pick while the CAM serves a snoop
+  FILL_HEAD_FIRST: true;     -- snooped Filling line performs its head op first
+  FORCE_ONE_OP: true;        -- snooped held line performs one waiting op first
+  P2_RECHECK: true;          -- P2 checks the line record before it issues
+  APPEND_POP_ONE_PLACE: true; -- append meeting the pop of the last entry
+  FREE_SEES_APPEND: true;    -- WbAck or release counts an append of the same cycle
+
+type
+  slot_t: 0..SLOTS-1;
+  entry_t: 0..ENTRIES-1;
+  addr_t: 0..ADDRS-1;
+  value_t: 0..VALUES-1;
+  seq_t: 0..SEQS-1;
+  flight_t: 0..5;
+  wait_t: 0..4;
+  age_t: 0..SNOOP_BOUND+1;
+
+  line_e: enum {L_INVALID, L_FETCHING, L_FILLING, L_CLEAN, L_DIRTY, L_EVICTING};
+  snoop_e: enum {SN_NONE, SN_CLOSED, SN_EVICTING};
+  wb_e: enum {WB_NONE, WB_READ, WB_SENT};
+  env_e: enum {ENV_NONE, ENV_GRANT, ENV_SNOOP, ENV_OTHER_SNOOP, ENV_WB_ACK};
+
+  -- Lines of other addresses, as seen by this line: a line ready in the
+  -- class of this one, which P1 picks in turn, or a fast-path op that takes
+  -- E1 when P2 issues nothing.
+  other_e: enum {OTHER_IDLE, OTHER_READY, OTHER_FAST};
+
+  req_t: record
+    valid: boolean;
+    addr: addr_t;
+    seq: seq_t;
+  end;
+
+  i2_t: record
+    valid: boolean;
+    addr: addr_t;
+    seq: seq_t;
+    hit: boolean;
+    slot: slot_t;
+  end;
+
+  op_t: record
+    valid: boolean;
+    slot: slot_t;
+    addr: addr_t;
+    seq: seq_t;              -- checked in E2
+    fill: boolean;
+    rdata: value_t;          -- E2: RAM data read in E1
+    value: value_t;          -- E3 to E5: result
+    writes: boolean;
+  end;
+
+  retire_t: record
+    valid: boolean;
+    slot: slot_t;
+    value: value_t;
+  end;
+
+  line_t: record
+    state: line_e;
+    tag: addr_t;
+    empty: boolean;          -- chain
+    head: entry_t;
+    tail: entry_t;
+    inflight: flight_t;      -- ops issued, not yet past E5
+    fill: value_t;           -- fill buffer
+    fill_issued: boolean;
+    data: value_t;           -- line store
+    snoop: snoop_e;
+    forced: boolean;         -- one waiting op may issue after the close
+    read_wait: wait_t;       -- cycles the release read was refused the port
+    evict_dirty: boolean;    -- Evicting: the line store still holds dirty data
+    victim_read: boolean;    -- Evicting: WriteBack waits for its victim read
+    snoop_owed: boolean;     -- ghost, ops were pending at the close
+    snoop_ops: boolean;      -- ghost, an op of the line passed E2 since the close
+  end;
+
+  entry_rec_t: record
+    valid: boolean;
+    seq: seq_t;
+    next: entry_t;
+  end;
+
+  home_t: record
+    owned: boolean;          -- home counts us as owner
+    snooped: boolean;        -- snoop sent, unanswered
+    wb: wb_e;
+    wb_data: value_t;
+    mem: value_t;
+  end;
+
+  snp_t: record
+    valid: boolean;
+    other: boolean;          -- snoop to another line, takes the CAM port only
+    addr: addr_t;
+  end;
+
+  pipe_t: record
+    i1: req_t;               -- head register, I1
+    i2: i2_t;
+    p2_valid: boolean;
+    p2_other: boolean;       -- P1 picked another line
+    p2_slot: slot_t;
+    ready: array[slot_t] of boolean;      -- registered ready vector
+    ready_first: array[slot_t] of boolean; -- fills and snooped lines
+    rr_other: boolean;       -- round robin between this line and the others
+    e1_other: boolean;       -- op of another line in E1, reads the line store
+    e1: op_t;
+    e2: op_t;
+    e3: op_t;
+    e4: op_t;
+    e5: op_t;
+    retire: retire_t;
+    lines: array[slot_t] of line_t;
+    entries: array[entry_t] of entry_rec_t;
+    snp: snp_t;              -- snoop captured, CAM lookup this cycle
+    home: array[addr_t] of home_t;
+    age: array[addr_t] of age_t;          -- ghost, snoop age
+    val: array[addr_t] of value_t;        -- ghost, value in line order
+    next_seq: array[addr_t] of seq_t;     -- ghost
+    next_exec: array[addr_t] of seq_t;    -- ghost
+  end;
+
+var
+  p: pipe_t;
+
+-- HELPERS
+
+procedure clear_op(var op: op_t);
+begin
+  op.valid := false;
+  undefine op.slot;
+  undefine op.addr;
+  undefine op.seq;
+  undefine op.fill;
+  undefine op.rdata;
+  undefine op.value;
+  undefine op.writes;
+end;
+
+procedure clear_req(var req: req_t);
+begin
+  req.valid := false;
+  undefine req.addr;
+  undefine req.seq;
+end;
+
+procedure clear_i2(var i2: i2_t);
+begin
+  i2.valid := false;
+  undefine i2.addr;
+  undefine i2.seq;
+  undefine i2.hit;
+  undefine i2.slot;
+end;
+
+procedure clear_line(var line: line_t);
+begin
+  line.state := L_INVALID;
+  undefine line.tag;
+  line.empty := true;
+  undefine line.head;
+  undefine line.tail;
+  line.inflight := 0;
+  undefine line.fill;
+  undefine line.fill_issued;
+  undefine line.data;
+  line.snoop := SN_NONE;
+  line.forced := false;
+  line.read_wait := 0;
+  undefine line.evict_dirty;
+  undefine line.victim_read;
+  undefine line.snoop_owed;
+  undefine line.snoop_ops;
+end;
+
+function in_stage(op: op_t; s: slot_t): boolean;
+begin
+  return op.valid & op.slot = s;
+end;
+
+function ops_in_pipe(var o: pipe_t; s: slot_t): boolean;
+begin
+  return in_stage(o.e1, s) | in_stage(o.e2, s) | in_stage(o.e3, s) |
+         in_stage(o.e4, s) | in_stage(o.e5, s);
+end;
+
+function held(state: line_e): boolean;
+begin
+  return state = L_FILLING | state = L_CLEAN | state = L_DIRTY;
+end;
+
+-- Ready as P2 sees it, from the line record of this cycle.
+function issuable(var line: line_t): boolean;
+begin
+  if line.empty then
+    return false;
+  endif;
+  if line.state = L_FILLING then
+    return !line.fill_issued & (FILL_HEAD_FIRST | line.snoop = SN_NONE);
+  endif;
+  return (line.state = L_CLEAN | line.state = L_DIRTY) &
+         (line.snoop = SN_NONE | line.forced);
+end;
+
+function priority(var line: line_t): boolean;
+begin
+  return line.state = L_FILLING | line.forced;
+end;
+
+-- A fetch may start only with no writeback of the line outstanding.
+procedure start_fetch(var line: line_t; var home: home_t);
+begin
+  assert home.wb = WB_NONE "line fetched again while its writeback is outstanding";
+  assert !home.owned "fetch of a line the home counts as ours";
+  line.state := L_FETCHING;
+  undefine line.data;
+  undefine line.fill;
+  undefine line.fill_issued;
+  undefine line.evict_dirty;
+  undefine line.victim_read;
+end;
+
+startstate "reset"
+begin
+  clear_req(p.i1);
+  clear_i2(p.i2);
+  p.p2_valid := false;
+  p.p2_other := false;
+  undefine p.p2_slot;
+  for s: slot_t do
+    p.ready[s] := false;
+    p.ready_first[s] := false;
+    clear_line(p.lines[s]);
+  end;
+  p.rr_other := false;
+  p.e1_other := false;
+  clear_op(p.e1);
+  clear_op(p.e2);
+  clear_op(p.e3);
+  clear_op(p.e4);
+  clear_op(p.e5);
+  p.retire.valid := false;
+  undefine p.retire.slot;
+  undefine p.retire.value;
+  for e: entry_t do
+    p.entries[e].valid := false;
+    undefine p.entries[e].seq;
+    undefine p.entries[e].next;
+  end;
+  p.snp.valid := false;
+  p.snp.other := false;
+  undefine p.snp.addr;
+  for a: addr_t do
+    p.home[a].owned := false;
+    p.home[a].snooped := false;
+    p.home[a].wb := WB_NONE;
+    undefine p.home[a].wb_data;
+    p.home[a].mem := 0;
+    p.age[a] := 0;
+    p.val[a] := 0;
+    p.next_seq[a] := 0;
+    p.next_exec[a] := 0;
+  end;
+end;
+
+-- ONE CLOCK CYCLE
+-- The parameters are the inputs of the cycle. Ops with an even sequence
+-- number increment the word, the others write nothing (failed CAS).
+
+ruleset req_valid: boolean; req_addr: addr_t;
+        env: env_e; env_addr: addr_t;
+        evict: boolean;
+        other: other_e do
+rule "clock"
+  (req_valid | req_addr = 0) &
+  -- home rules for its inputs
+  (env != ENV_GRANT |
+   exists s: slot_t do p.lines[s].state = L_FETCHING & p.lines[s].tag = env_addr end) &
+  (env != ENV_SNOOP |
+   (p.home[env_addr].owned & !p.home[env_addr].snooped & !p.snp.valid)) &
+  ((env != ENV_OTHER_SNOOP & env != ENV_NONE) | env_addr = 0) &
+  (env != ENV_OTHER_SNOOP | !p.snp.valid) &
+  (other != OTHER_FAST | !p.i2.valid) &
+  (env != ENV_WB_ACK | (p.home[env_addr].wb = WB_SENT & !p.home[env_addr].snooped))
+==>
+var
+  o: pipe_t;
+  issue: op_t;
+  issue_block: boolean;
+  cam_busy: boolean;
+  i2_done: boolean;
+  i2_alloc: boolean;
+  i2_alloc_slot: slot_t;
+  free_e: entry_t;
+  found: boolean;
+  pop: array[slot_t] of boolean;
+  append: array[slot_t] of boolean;
+  append_e: entry_t;
+  old: value_t;
+  writes: boolean;
+  port_busy: boolean;
+  a: addr_t;
+  e: entry_t;
+  used: 0..ENTRIES+3;
+  fast: boolean;
+  pick_valid: boolean;
+  pick: slot_t;
+  pick_other: boolean;
+  other_issue: boolean;
+  released: boolean;
+  wb_ack: boolean;
+  wb_ack_slot: slot_t;
+  victim: slot_t;
+  eligible: boolean;
+begin
+  o := p;
+  clear_op(issue);
+  for s: slot_t do
+    pop[s] := false;
+    append[s] := false;
+  end;
+  undefine append_e;
+  wb_ack := false;
+
+  -- Release reads that have waited 3 cycles hold issue for one cycle, so the
+  -- read port is free for them in the next cycle.
+  issue_block := exists s: slot_t do o.lines[s].read_wait >= 3 end;
+
+  -- HOME EVENTS
+  switch env
+  case ENV_GRANT:
+    for s: slot_t do
+      if o.lines[s].state = L_FETCHING & o.lines[s].tag = env_addr then
+        assert o.home[env_addr].mem = o.val[env_addr] "Grant data is stale";
+        assert !o.lines[s].empty "Grant for a line with an empty chain";
+        p.lines[s].state := L_FILLING;
+        p.lines[s].fill := o.home[env_addr].mem;
+        p.lines[s].fill_issued := false;
+      endif;
+    end;
+    -- GrantAck goes out now. The home may snoop from the next cycle.
+    p.home[env_addr].owned := true;
+  case ENV_SNOOP:
+    p.snp.valid := true;
+    p.snp.other := false;
+    p.snp.addr := env_addr;
+    p.home[env_addr].snooped := true;
+  case ENV_OTHER_SNOOP:
+    p.snp.valid := true;
+    p.snp.other := true;
+  case ENV_WB_ACK:
+    -- The home takes the WriteBack or Evict and acks it in one cycle.
+    if o.home[env_addr].owned then
+      p.home[env_addr].owned := false;
+      if !isundefined(o.home[env_addr].wb_data) then
+        p.home[env_addr].mem := o.home[env_addr].wb_data;
+      endif;
+    else
+      cover "stale WriteBack dropped" !isundefined(o.home[env_addr].wb_data);
+    endif;
+    p.home[env_addr].wb := WB_NONE;
+    undefine p.home[env_addr].wb_data;
+    found := false;
+    for s: slot_t do
+      if !isundefined(o.lines[s].tag) & o.lines[s].tag = env_addr &
+         o.lines[s].state != L_INVALID then
+        found := true;
+        if o.lines[s].state != L_EVICTING then
+          error "WbAck for a line not Evicting";
+        endif;
+        wb_ack := true;
+        wb_ack_slot := s;
+      endif;
+    end;
+    if !found then
+      error "WbAck for a line not held";
+    endif;
+  else
+  endswitch;
+
+  -- SNOOP LOOKUP
+  -- The CAM port serves the snoop first, so I1 waits this cycle.
+  cam_busy := o.snp.valid;
+  if o.snp.valid then
+    p.snp.valid := false;
+    p.snp.other := false;
+    undefine p.snp.addr;
+  endif;
+  if o.snp.valid & !o.snp.other then
+    a := o.snp.addr;
+    found := false;
+    for s: slot_t do
+      if o.lines[s].state != L_INVALID & o.lines[s].tag = a then
+        found := true;
+        switch o.lines[s].state
+        case L_FETCHING:
+          error "snoop to a Fetching line";
+        case L_EVICTING:
+          p.lines[s].snoop := SN_EVICTING;
+          cover "snoop to an Evicting line" true;
+        else
+          -- The close. Its forced op and owed ops are settled below, once the
+          -- issue of this cycle is known.
+          assert o.lines[s].snoop = SN_NONE "second snoop to a closed line";
+          p.lines[s].snoop := SN_CLOSED;
+          cover "snoop to Filling line before its head issued"
+            o.lines[s].state = L_FILLING & !o.lines[s].fill_issued;
+        endswitch;
+      endif;
+    end;
+    if !found then
+      error "snoop to a line not held";
+    endif;
+  endif;
+
+  -- P2: ISSUE FROM THE TABLE
+  other_issue := o.p2_other & !issue_block;
+  if o.p2_valid then
+    if !o.lines[o.p2_slot].empty & !issue_block &
+       (issuable(o.lines[o.p2_slot]) | !P2_RECHECK) then
+      e := o.lines[o.p2_slot].head;
+      issue.valid := true;
+      issue.slot := o.p2_slot;
+      issue.addr := o.lines[o.p2_slot].tag;
+      issue.seq := o.entries[e].seq;
+      issue.fill := o.lines[o.p2_slot].state = L_FILLING;
+      pop[o.p2_slot] := true;
+      if issue.fill then
+        p.lines[o.p2_slot].fill_issued := true;
+      endif;
+      if o.lines[o.p2_slot].forced then
+        p.lines[o.p2_slot].forced := false;
+        cover "snooped held line issues one waiting op" true;
+      endif;
+      cover "snooped Filling line issues its head" issue.fill & o.lines[o.p2_slot].snoop = SN_CLOSED;
+    endif;
+    cover "P2 finds its pick closed"
+      o.lines[o.p2_slot].snoop = SN_CLOSED & !o.lines[o.p2_slot].forced;
+    cover "P2 finds its pick empty" o.lines[o.p2_slot].empty;
+  endif;
+
+  -- I2: ALLOCATE, APPEND OR FAST PATH
+  i2_done := false;
+  i2_alloc := false;
+  fast := false;
+  if o.i2.valid then
+    -- An entry is held from I2 until the response leaves in E3. Chained
+    -- entries keep their place in the table, issued ones are counted.
+    found := false;
+    for x: entry_t do
+      if !found & !o.entries[x].valid then
+        found := true;
+        free_e := x;
+      endif;
+    end;
+    used := (o.e1.valid ? 1 : 0) + (o.e2.valid ? 1 : 0) + (o.e3.valid ? 1 : 0);
+    for x: entry_t do
+      if o.entries[x].valid then
+        used := used + 1;
+      endif;
+    end;
+    found := found & used < ENTRIES;
+    if found then
+      if !o.i2.hit | o.lines[o.i2.slot].state = L_INVALID then
+        -- Miss: take an Invalid slot, or wait for one.
+        for s: slot_t do
+          if !i2_alloc & o.lines[s].state = L_INVALID then
+            i2_alloc := true;
+            i2_alloc_slot := s;
+          endif;
+        end;
+        if i2_alloc then
+          i2_done := true;
+          clear_line(p.lines[i2_alloc_slot]);
+          p.lines[i2_alloc_slot].tag := o.i2.addr;
+          start_fetch(p.lines[i2_alloc_slot], p.home[o.i2.addr]);
+          append[i2_alloc_slot] := true;
+          append_e := free_e;
+        endif;
+      else
+        i2_done := true;
+        if (o.lines[o.i2.slot].state = L_CLEAN | o.lines[o.i2.slot].state = L_DIRTY) &
+           o.lines[o.i2.slot].snoop = SN_NONE & o.lines[o.i2.slot].empty &
+           !issue.valid & !other_issue & !issue_block then
+          issue.valid := true;
+          issue.slot := o.i2.slot;
+          issue.addr := o.i2.addr;
+          issue.seq := o.i2.seq;
+          issue.fill := false;
+          fast := true;
+          cover "fast path" true;
+        else
+          append[o.i2.slot] := true;
+          append_e := free_e;
+          cover "append to a closed line" o.lines[o.i2.slot].snoop = SN_CLOSED;
+          cover "append to an Evicting line" o.lines[o.i2.slot].state = L_EVICTING;
+        endif;
+      endif;
+      if i2_done then
+        if o.i2.hit & !i2_alloc then
+          assert o.lines[o.i2.slot].tag = o.i2.addr "I2 hit on a slot of another line";
+        endif;
+        if !fast then
+          p.entries[free_e].valid := true;
+          p.entries[free_e].seq := o.i2.seq;
+          undefine p.entries[free_e].next;
+        endif;
+      endif;
+    endif;
+    cover "I2 waits for a free entry" !found;
+  endif;
+
+  -- CHAIN UPDATE
+  -- Head and tail are written here only. An append that meets the pop of the
+  -- last entry makes the new entry the head.
+  for s: slot_t do
+    if pop[s] then
+      p.entries[o.lines[s].head].valid := false;
+      undefine p.entries[o.lines[s].head].seq;
+      undefine p.entries[o.lines[s].head].next;
+    endif;
+    if pop[s] & append[s] then
+      cover "append meets the pop of the last entry" o.lines[s].head = o.lines[s].tail;
+      if o.lines[s].head = o.lines[s].tail then
+        if APPEND_POP_ONE_PLACE then
+          p.lines[s].head := append_e;
+          p.lines[s].tail := append_e;
+        else
+          p.lines[s].empty := true;
+          undefine p.lines[s].head;
+          undefine p.lines[s].tail;
+        endif;
+      else
+        p.lines[s].head := o.entries[o.lines[s].head].next;
+        p.entries[o.lines[s].tail].next := append_e;
+        p.lines[s].tail := append_e;
+      endif;
+    elsif pop[s] then
+      if o.lines[s].head = o.lines[s].tail then
+        p.lines[s].empty := true;
+        undefine p.lines[s].head;
+        undefine p.lines[s].tail;
+      else
+        p.lines[s].head := o.entries[o.lines[s].head].next;
+      endif;
+    elsif append[s] then
+      if o.lines[s].empty | (i2_alloc & i2_alloc_slot = s) then
+        p.lines[s].empty := false;
+        p.lines[s].head := append_e;
+        p.lines[s].tail := append_e;
+      else
+        p.entries[o.lines[s].tail].next := append_e;
+        p.lines[s].tail := append_e;
+      endif;
+    endif;
+  end;
+
+  -- WBACK: THE SLOT IS FREED OR FETCHES AGAIN
+  if wb_ack then
+    if (FREE_SEES_APPEND & p.lines[wb_ack_slot].empty) |
+       (!FREE_SEES_APPEND & o.lines[wb_ack_slot].empty) then
+      clear_line(p.lines[wb_ack_slot]);
+    else
+      cover "WbAck turns the slot into a fetch" true;
+      cover "WbAck meets an append" o.lines[wb_ack_slot].empty;
+      start_fetch(p.lines[wb_ack_slot], p.home[env_addr]);
+    endif;
+  endif;
+
+  -- I1: CAM SEARCH AND COMPARE WITH THE ALLOCATION IN I2
+  if o.i1.valid & !cam_busy & (!o.i2.valid | i2_done) then
+    p.i2.valid := true;
+    p.i2.addr := o.i1.addr;
+    p.i2.seq := o.i1.seq;
+    p.i2.hit := false;
+    undefine p.i2.slot;
+    for s: slot_t do
+      if o.lines[s].state != L_INVALID & o.lines[s].tag = o.i1.addr then
+        p.i2.hit := true;
+        p.i2.slot := s;
+      endif;
+    end;
+    if i2_alloc & o.i2.addr = o.i1.addr then
+      p.i2.hit := true;
+      p.i2.slot := i2_alloc_slot;
+      cover "back-to-back misses to one line" true;
+    endif;
+    clear_req(p.i1);
+  elsif i2_done then
+    clear_i2(p.i2);
+  endif;
+
+  -- PORT: NEW REQUEST
+  -- The fabric holds no credit while the head register stays occupied.
+  if req_valid & !p.i1.valid then
+    p.i1.valid := true;
+    p.i1.addr := req_addr;
+    p.i1.seq := o.next_seq[req_addr];
+    p.next_seq[req_addr] := (o.next_seq[req_addr] + 1) % SEQS;
+  endif;
+
+  -- CLOSE: FORCED OP AND OWED OPS
+  -- Ops issued in the cycle of the close count as in flight.
+  if o.snp.valid then
+    for s: slot_t do
+      if p.lines[s].snoop = SN_CLOSED & o.lines[s].snoop = SN_NONE then
+        -- Ops in flight at the close complete before the release.
+        p.lines[s].snoop_ops := o.lines[s].inflight > 0 | (issue.valid & issue.slot = s);
+        p.lines[s].snoop_owed := !p.lines[s].empty | p.lines[s].snoop_ops;
+        p.lines[s].forced := FORCE_ONE_OP & o.lines[s].state != L_FILLING &
+                             o.lines[s].inflight = 0 & !(issue.valid & issue.slot = s) &
+                             !p.lines[s].empty;
+      endif;
+    end;
+  endif;
+
+  -- E5: LINE STORE WRITE
+  if o.e5.valid then
+    if !held(o.lines[o.e5.slot].state) then
+      error "op wrote a line not Filling, UniqueClean or UniqueDirty";
+    endif;
+    assert o.lines[o.e5.slot].tag = o.e5.addr "op wrote a slot that holds another line";
+    if o.e5.writes | o.e5.fill then
+      p.lines[o.e5.slot].data := o.e5.value;
+    endif;
+    if o.e5.fill then
+      p.lines[o.e5.slot].state := (o.e5.writes ? L_DIRTY : L_CLEAN);
+      undefine p.lines[o.e5.slot].fill;
+      undefine p.lines[o.e5.slot].fill_issued;
+    elsif o.e5.writes then
+      p.lines[o.e5.slot].state := L_DIRTY;
+    endif;
+    p.lines[o.e5.slot].inflight := p.lines[o.e5.slot].inflight - 1;
+  endif;
+  if o.e5.valid & (o.e5.writes | o.e5.fill) then
+    p.retire.valid := true;
+    p.retire.slot := o.e5.slot;
+    p.retire.value := o.e5.value;
+  else
+    p.retire.valid := false;
+    undefine p.retire.slot;
+    undefine p.retire.value;
+  endif;
+  p.e5 := o.e4;
+  p.e4 := o.e3;
+
+
+  -- E2: FORWARDING AND ALU
+  if o.e2.valid then
+    if o.e2.fill then
+      old := o.lines[o.e2.slot].fill;
+    elsif o.e3.valid & o.e3.slot = o.e2.slot & o.e3.writes then
+      old := o.e3.value;
+    elsif o.e4.valid & o.e4.slot = o.e2.slot & o.e4.writes then
+      old := o.e4.value;
+    elsif o.e5.valid & o.e5.slot = o.e2.slot & (o.e5.writes | o.e5.fill) then
+      old := o.e5.value;
+    elsif o.retire.valid & o.retire.slot = o.e2.slot then
+      old := o.retire.value;
+    else
+      old := o.e2.rdata;
+    endif;
+    assert old = o.val[o.e2.addr] "op read a stale value";
+    assert o.e2.seq = o.next_exec[o.e2.addr] "ops of one line out of order";
+    assert held(o.lines[o.e2.slot].state) "op executed on a line not held";
+    p.next_exec[o.e2.addr] := (o.e2.seq + 1) % SEQS;
+    writes := o.e2.seq % 2 = 0;
+    p.e3 := o.e2;
+    undefine p.e3.rdata;
+    undefine p.e3.seq;
+    p.e3.writes := writes;
+    if writes then
+      p.e3.value := (old + 1) % VALUES;
+      p.val[o.e2.addr] := (old + 1) % VALUES;
+    else
+      p.e3.value := old;
+    endif;
+    if o.lines[o.e2.slot].snoop = SN_CLOSED then
+      p.lines[o.e2.slot].snoop_ops := true;
+    endif;
+  else
+    clear_op(p.e3);
+  endif;
+
+  -- E1: LINE STORE READ
+  p.e2 := o.e1;
+  if o.e1.valid & !o.e1.fill then
+    p.e2.rdata := o.lines[o.e1.slot].data;
+  endif;
+  port_busy := (o.e1.valid & !o.e1.fill) | o.e1_other;
+
+  -- ISSUE INTO E1
+  p.e1 := issue;
+  p.e1_other := other_issue |
+                (other = OTHER_FAST & !issue.valid & !other_issue & !issue_block);
+  if issue.valid then
+    p.lines[issue.slot].inflight := p.lines[issue.slot].inflight + 1;
+  endif;
+
+  -- EVICTOR
+  -- Picks a held line that is not pinned by I1 or I2, with an empty chain and
+  -- no op in flight, and marks it Evicting in the pick cycle. It makes no
+  -- pick while the CAM serves a snoop, because that snoop may close the line
+  -- in the same cycle.
+  eligible := false;
+  for s: slot_t do
+    if !eligible &
+       (o.lines[s].state = L_CLEAN | o.lines[s].state = L_DIRTY) &
+       !(o.i1.valid & o.i1.addr = o.lines[s].tag) &
+       !(o.i2.valid & o.i2.addr = o.lines[s].tag) &
+       o.lines[s].empty & o.lines[s].inflight = 0 &
+       (o.lines[s].snoop = SN_NONE | !EVICT_SKIPS_CLOSED) then
+      eligible := true;
+      victim := s;
+    endif;
+  end;
+  if evict & eligible & (!cam_busy | !EVICT_SKIPS_LOOKUP) then
+    a := o.lines[victim].tag;
+    assert !ops_in_pipe(o, victim) & !(issue.valid & issue.slot = victim)
+      "eviction of a line with an op in flight";
+    assert !append[victim] "eviction of a line that a request joins";
+    -- Checked directly only with both rules on, so that a variant without
+    -- one of them shows the consequence.
+    assert p.lines[victim].snoop = SN_NONE | !(EVICT_SKIPS_CLOSED & EVICT_SKIPS_LOOKUP)
+      "eviction of a snoop-closed line";
+    assert o.home[a].wb = WB_NONE "eviction with a writeback outstanding";
+    p.lines[victim].state := L_EVICTING;
+    p.lines[victim].evict_dirty := o.lines[victim].state = L_DIRTY;
+    p.lines[victim].victim_read := o.lines[victim].state = L_DIRTY;
+    if o.lines[victim].state = L_CLEAN then
+      -- Evict carries no data and leaves at once.
+      p.home[a].wb := WB_SENT;
+      undefine p.home[a].wb_data;
+    else
+      p.home[a].wb := WB_READ;
+    endif;
+    cover "eviction" true;
+  endif;
+
+  -- SNOOP RELEASE
+  -- A release reads the line only when it is dirty, and only in a cycle in
+  -- which E1 needs no read.
+  released := false;
+  for s: slot_t do
+    if !released &
+       ((o.lines[s].snoop = SN_CLOSED & o.lines[s].inflight = 0 & !o.lines[s].forced &
+         (o.lines[s].state != L_FILLING | !FILL_HEAD_FIRST)) |
+        o.lines[s].snoop = SN_EVICTING) then
+      a := o.lines[s].tag;
+      if o.lines[s].state = L_DIRTY |
+         (o.lines[s].state = L_EVICTING & o.lines[s].evict_dirty) then
+        if port_busy then
+          if o.lines[s].read_wait < 4 then
+            p.lines[s].read_wait := o.lines[s].read_wait + 1;
+          else
+            error "release read waited more than 4 cycles";
+          endif;
+        else
+          released := true;
+          port_busy := true;
+          assert o.lines[s].data = o.val[a] "snoop answered with stale data";
+          p.home[a].mem := o.lines[s].data;
+        endif;
+      else
+        released := true;
+        assert o.home[a].mem = o.val[a] "clean snoop answer over stale memory";
+      endif;
+      if released then
+        cover "release read waited 4 cycles" o.lines[s].read_wait = 4;
+        cover "snoop answered at the bound" CHECK_BOUND & o.age[a] + 1 = SNOOP_BOUND;
+        assert !ops_in_pipe(o, s) & !(issue.valid & issue.slot = s)
+          "snoop released with an op of the line in flight";
+        if o.lines[s].snoop = SN_CLOSED then
+          assert o.lines[s].snoop_ops | !o.lines[s].snoop_owed
+            "snooped line released with ops pending and none performed since the snoop";
+        endif;
+        assert o.home[a].owned & o.home[a].snooped "snoop answer the home does not wait for";
+        p.home[a].owned := false;
+        p.home[a].snooped := false;
+        p.age[a] := 0;
+        if o.lines[s].snoop = SN_EVICTING then
+          p.lines[s].snoop := SN_NONE;
+          p.lines[s].read_wait := 0;
+        elsif (FREE_SEES_APPEND & p.lines[s].empty) |
+              (!FREE_SEES_APPEND & o.lines[s].empty) then
+          clear_line(p.lines[s]);
+        else
+          cover "release with a chain left refetches" true;
+          cover "release meets an append" o.lines[s].empty;
+          p.lines[s].snoop := SN_NONE;
+          p.lines[s].read_wait := 0;
+          undefine p.lines[s].snoop_owed;
+          undefine p.lines[s].snoop_ops;
+          p.lines[s].forced := false;
+          start_fetch(p.lines[s], p.home[a]);
+        endif;
+      endif;
+    endif;
+  end;
+
+  -- VICTIM READ FOR A WRITEBACK
+  for s: slot_t do
+    if o.lines[s].state = L_EVICTING & o.lines[s].victim_read & !port_busy then
+      port_busy := true;
+      assert o.lines[s].data = o.val[o.lines[s].tag] "WriteBack carries stale data";
+      p.lines[s].victim_read := false;
+      p.home[o.lines[s].tag].wb := WB_SENT;
+      p.home[o.lines[s].tag].wb_data := o.lines[s].data;
+      cover "victim read" true;
+    endif;
+  end;
+
+  -- P1: PICK FROM THE REGISTERED READY VECTOR
+  -- Fills and snooped lines come first, then the others. A line of another
+  -- address in the class of this one takes turns with it.
+  pick_valid := false;
+  pick_other := false;
+  for s: slot_t do
+    if !pick_valid & o.ready[s] & o.ready_first[s] then
+      pick_valid := true;
+      pick := s;
+    endif;
+  end;
+  for s: slot_t do
+    if !pick_valid & o.ready[s] then
+      pick_valid := true;
+      pick := s;
+    endif;
+  end;
+  if other = OTHER_READY & (!pick_valid | o.rr_other) then
+    pick_valid := false;
+    pick_other := true;
+    p.rr_other := false;
+  elsif pick_valid then
+    p.rr_other := true;
+  endif;
+  p.p2_other := pick_other;
+  p.p2_valid := pick_valid;
+  if pick_valid then
+    p.p2_slot := pick;
+  else
+    undefine p.p2_slot;
+  endif;
+  for s: slot_t do
+    p.ready[s] := issuable(o.lines[s]);
+    p.ready_first[s] := issuable(o.lines[s]) & priority(o.lines[s]);
+  end;
+
+  -- SNOOP AGE
+  for x: addr_t do
+    if CHECK_BOUND & p.home[x].snooped then
+      assert o.age[x] + 1 < SNOOP_BOUND "snoop not answered within the bound";
+      p.age[x] := o.age[x] + 1;
+    endif;
+  end;
+end;
+end;
+
+-- INVARIANTS
+
+ruleset s: slot_t do
+  invariant "in-flight count matches the pipeline"
+    p.lines[s].inflight =
+      (in_stage(p.e1, s) ? 1 : 0) + (in_stage(p.e2, s) ? 1 : 0) +
+      (in_stage(p.e3, s) ? 1 : 0) + (in_stage(p.e4, s) ? 1 : 0) +
+      (in_stage(p.e5, s) ? 1 : 0);
+
+  invariant "held line is owned at the home"
+    held(p.lines[s].state) -> p.home[p.lines[s].tag].owned;
+
+  invariant "a line with a chain is not Invalid"
+    !p.lines[s].empty -> p.lines[s].state != L_INVALID;
+
+  invariant "one slot per line"
+    forall t: slot_t do
+      (s != t & p.lines[s].state != L_INVALID & p.lines[t].state != L_INVALID) ->
+        p.lines[s].tag != p.lines[t].tag
+    end;
+end;
+
+ruleset x: addr_t do
+  invariant "memory holds the line when the home owns it"
+    (!p.home[x].owned & p.home[x].wb != WB_SENT) -> p.home[x].mem = p.val[x];
+end;
+
+-- Every entry in the table lies on the chain of a line, once.
+function chained(e: entry_t): 0..ENTRIES;
+var
+  n: 0..ENTRIES;
+  x: entry_t;
+  more: boolean;
+begin
+  n := 0;
+  for s: slot_t do
+    if !p.lines[s].empty then
+      x := p.lines[s].head;
+      more := true;
+      for step: entry_t do
+        if more then
+          if x = e then
+            n := n + 1;
+          endif;
+          if x = p.lines[s].tail then
+            more := false;
+          else
+            x := p.entries[x].next;
+          endif;
+        endif;
+      end;
+      assert !more "chain longer than the table";
+    endif;
+  end;
+  return n;
+end;
+
+ruleset e: entry_t do
+  invariant "every chained entry is on one chain"
+    p.entries[e].valid = (chained(e) = 1) & chained(e) <= 1;
+end;
+
+-- From every reachable state, every chained entry can issue.
+liveness "every chained entry can issue"
+  forall e: entry_t do !p.entries[e].valid end;
