@@ -1103,3 +1103,22 @@ close and release, and the drain) are written against the rules below:
   CREDIT_RETURN flits and the ingress FIFO is empty.
 - 40 writeback ids, so the writeback path carries more than the 0.516 fetches
   per cycle of the cold-line stream.
+
+The models then settled these points, each with the counterexample that
+forced it listed in the protocol model notes:
+
+- The evictor makes no pick in a cycle in which the tag search serves a
+  snoop, because a lookup and a pick of the same line in one cycle otherwise
+  lose the writeback.
+- A snooped held line with ops waiting and nothing in flight issues exactly
+  one op before the release, and no op of that line issues after the close
+  otherwise.
+- Lines with a snoop waiting and lines with a fill waiting share the top issue
+  priority in round robin, so a stream of fills cannot hold back a release.
+  The worst case this gives at the default sizes is 28 cycles, inside the
+  32-cycle bound above.
+- The home accepts a WriteBack or Evict that overtakes our GrantAck, may Retry
+  any ReadUnique, and treats a ReadUnique from the current owner as an error.
+- A Grant is taken off GNT only when its GrantAck can be sent.
+- DRAIN_DONE also waits until every REQ, WB and SRSP credit is back with us,
+  so that no snoop answer is still on its way when the reset comes.
