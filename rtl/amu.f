@@ -6,6 +6,7 @@ rtl/amu_line_store.sv
 rtl/amu_ingress.sv
 rtl/amu_issue_pick.sv
 rtl/amu_evictor.sv
+rtl/amu_snoop.sv
 rtl/amu_line_dir.sv
 rtl/amu_rsp_send.sv
 rtl/amu_req_table.sv
@@ -15,6 +16,7 @@ rtl/amu_coh_ram_fifo.sv
 rtl/amu_coh_credit.sv
 rtl/amu_fetch_slots.sv
 rtl/amu_writeback.sv
+rtl/amu_snoop_queue.sv
 rtl/amu_coh_req.sv
 rtl/amu_regs.sv
 rtl/amu_top.sv

@@ -20,6 +20,18 @@ module amu_coh_req
     input  amu_evict_req_t      evict_i,
     output logic                evict_ready_o,
     output amu_wb_ack_evt_t     wb_ack_o,
+    // SNOOPS
+    output amu_snp_lookup_t     snp_lookup_o,        // looked up in the CAM this cycle
+    input  snp_count_t          snp_busy_i,          // snoops tracked by the directory
+    input  slot_t               snp_query_slot_i,
+    output logic                snp_fetch_known_o,
+    input  logic                snp_proto_err_i,
+    input  amu_snp_pending_t    snp_pending_i,       // no ReadUnique of these lines
+    input  amu_snp_answer_t     snp_answer_i,
+    output logic                srsp_credit_o,       // a snoop answer may take an SRSP credit
+    output logic                srsp_flit_free_o,    // SnpResp may take the SRSP flit
+    input  amu_snp_read_t       snp_read_i,
+    output logic                snp_read_gnt_o,
     // FILL BUFFER READS FROM EXEC
     input  fill_idx_t           fill_rd_idx_i,
     input  word_idx_t           fill_rd_word_i,
@@ -101,9 +113,20 @@ module amu_coh_req
   gnt_count_t                          ack_count;
   logic                                ack_empty;
   logic                                srsp_credit_available;
-  logic                                srsp_send;
+  logic                                ack_send;
+  logic                                srsp_spend;
   logic                                srsp_valid_q;
   amu_home_srsp_flit_t                 srsp_flit_q;
+
+  // SNOOP ANSWERS
+  logic                                snp_plain;
+  logic                                snp_flight_q;  // SnpRespData line arrives this cycle
+  line_addr_t                          snp_flight_line_q;
+  amu_victim_req_t                     wb_victim_req;
+  logic                                wb_victim_gnt;
+  amu_victim_data_t                    wb_victim_data;
+  logic                                snp_overrun;
+  logic                                snp_idle;
 
   // RSP AND SNP CHANNELS
   rsp_count_t                          rsp_held_q;  // credits the home holds for RSP
@@ -119,7 +142,6 @@ module amu_coh_req
   logic                                wb_ack_beat;
   logic                                wb_ack_hit;
   logic                                wb_ack_stray;
-  logic                                snp_beat;
   logic                                proto_err_q;
 
   // UNIT STATUS
@@ -147,6 +169,10 @@ module amu_coh_req
       .retry_id_i       (home_rsp_flit_i.id),
       .retry_hit_o      (retry_hit),
       .retry_backoff_i  (retry_backoff_i),
+      .query_slot_i     (snp_query_slot_i),
+      .snp_captured_i   (snp_lookup_o),
+      .snp_pending_i    (snp_pending_i),
+      .query_known_o    (snp_fetch_known_o),
       .idle_o           (fetch_idle)
   );
 
@@ -247,33 +273,55 @@ module amu_coh_req
       .rst_ni     (rst_ni),
       .push_i     (gnt_accept),
       .push_data_i(ack_incoming),
-      .pop_i      (srsp_send),
+      .pop_i      (ack_send),
       .head_o     (ack_head),
       .count_o    (ack_count)
   );
 
   // SRSP FLIT
+  // Snoop answers go ahead of GrantAcks. SnpRespData takes its credit when
+  // its line read is set up and takes the flit register in the cycle the
+  // line arrives, so nothing else loads the flit in that cycle.
   amu_coh_credit u_srsp_credit (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .link_up_i  (link_up_i),
       .credit_i   (home_srsp_credit_i),
-      .spend_i    (srsp_send),
+      .spend_i    (srsp_spend),
       .available_o(srsp_credit_available)
   );
 
-  assign srsp_send = !ack_empty && srsp_credit_available;
+  assign snp_plain = snp_answer_i.valid && !snp_answer_i.data;
+  assign ack_send = !ack_empty && srsp_credit_available && !snp_answer_i.valid && !snp_flight_q;
+  assign srsp_spend = snp_answer_i.valid || ack_send;
+  assign srsp_credit_o = srsp_credit_available;
+  assign srsp_flit_free_o = !snp_flight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       srsp_valid_q <= 1'b0;
+      snp_flight_q <= 1'b0;
     end else begin
-      srsp_valid_q <= srsp_send;
+      srsp_valid_q <= snp_flight_q || snp_plain || ack_send;
+      snp_flight_q <= snp_read_gnt_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (srsp_send) begin
+    if (snp_read_gnt_o) begin
+      snp_flight_line_q <= snp_read_i.line_addr;
+    end
+    if (snp_flight_q) begin
+      srsp_flit_q.kind <= SRSP_SNP_RESP_DATA;
+      srsp_flit_q.id <= '0;
+      srsp_flit_q.line_addr <= snp_flight_line_q;
+      srsp_flit_q.data <= victim_data_i.data;
+    end else if (snp_plain) begin
+      srsp_flit_q.kind <= SRSP_SNP_RESP;
+      srsp_flit_q.id <= '0;
+      srsp_flit_q.line_addr <= snp_answer_i.line_addr;
+      srsp_flit_q.data <= '0;
+    end else if (ack_send) begin
       srsp_flit_q.kind <= SRSP_GRANT_ACK;
       srsp_flit_q.id <= ack_head.id;
       srsp_flit_q.line_addr <= ack_head.line_addr;
@@ -283,6 +331,21 @@ module amu_coh_req
 
   assign home_srsp_valid_o = srsp_valid_q;
   assign home_srsp_flit_o  = srsp_flit_q;
+
+  // VICTIM READ PORT
+  // A snoop release read goes ahead of a writeback read.
+  always_comb begin
+    victim_req_o = wb_victim_req;
+    if (snp_read_i.valid) begin
+      victim_req_o.valid = 1'b1;
+      victim_req_o.slot  = snp_read_i.slot;
+    end
+    wb_victim_data = victim_data_i;
+    wb_victim_data.valid = victim_data_i.valid && !snp_flight_q;
+  end
+
+  assign snp_read_gnt_o = victim_gnt_i && snp_read_i.valid;
+  assign wb_victim_gnt  = victim_gnt_i && !snp_read_i.valid;
 
   // WRITEBACK
   amu_writeback #(
@@ -294,9 +357,9 @@ module amu_coh_req
       .evict_i         (evict_i),
       .evict_ready_o   (evict_ready_o),
       .wb_ack_o        (wb_ack_o),
-      .victim_req_o    (victim_req_o),
-      .victim_gnt_i    (victim_gnt_i),
-      .victim_data_i   (victim_data_i),
+      .victim_req_o    (wb_victim_req),
+      .victim_gnt_i    (wb_victim_gnt),
+      .victim_data_i   (wb_victim_data),
       .home_wb_valid_o (home_wb_valid_o),
       .home_wb_flit_o  (home_wb_flit_o),
       .home_wb_credit_i(home_wb_credit_i),
@@ -339,10 +402,21 @@ module amu_coh_req
   assign home_rsp_credit_o = rsp_credit_q;
 
   // SNP CHANNEL
-  // Snoop handling is not built. No SNP credit is ever returned, so the home
-  // cannot snoop us, and a snoop beat is a protocol error.
-  assign snp_beat = link_up_i && home_snp_valid_i;
-  assign home_snp_credit_o = 1'b0;
+  amu_snoop_queue u_snoop_queue (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .link_up_i              (link_up_i),
+      .home_snp_valid_i       (home_snp_valid_i),
+      .home_snp_flit_i        (home_snp_flit_i),
+      .home_snp_credit_o      (home_snp_credit_o),
+      .lookup_o               (snp_lookup_o),
+      .tracked_i              (snp_busy_i),
+      .overrun_o              (snp_overrun),
+      .idle_o                 (snp_idle),
+      .srsp_answer_i          (home_srsp_valid_o && home_srsp_flit_o.kind != SRSP_GRANT_ACK),
+      .srsp_line_i            (home_srsp_flit_o.line_addr),
+      .srsp_credit_available_i(srsp_credit_available)
+  );
 
   // PROTOCOL ERRORS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -350,18 +424,15 @@ module amu_coh_req
       proto_err_q <= 1'b0;
     end else begin
       proto_err_q <= gnt_overrun || gnt_stray || rsp_overrun || retry_stray || wb_ack_stray
-                     || snp_beat;
+                     || snp_overrun || snp_proto_err_i;
     end
   end
 
   assign proto_err_o = proto_err_q;
 
   // STATUS
-  assign idle_o = fetch_idle && wb_idle && ack_empty && !srsp_valid_q && !grant_q.valid;
-
-  // UNUSED INPUTS
-  logic unused_inputs;
-  assign unused_inputs = ^{home_snp_flit_i};
+  assign idle_o = fetch_idle && wb_idle && ack_empty && !srsp_valid_q && !grant_q.valid && snp_idle
+      && !snp_flight_q;
 
   // ASSERTIONS
   `AMU_ASSERT(a_gnt_held_range, gnt_held_q <= gnt_count_t'(GNT_CREDITS))
@@ -373,10 +444,14 @@ module amu_coh_req
   `AMU_ASSERT(a_ack_room, gnt_accept |-> ack_count < gnt_count_t'(GNT_CREDITS))
   `AMU_ASSERT(a_rsp_held_range, rsp_held_q <= rsp_count_t'(HRSP_CREDITS))
   `AMU_ASSERT(a_grant_fill_idx, (grant_o.valid && !grant_o.error) |-> fill_busy_q[grant_o.fill_idx])
-  `AMU_ASSERT(a_snp_no_credit, !home_snp_credit_o)
+  `AMU_ASSERT(a_srsp_plain_room, snp_plain |-> srsp_credit_available && !snp_flight_q)
+  `AMU_ASSERT(a_srsp_data_credit, snp_answer_i.valid |-> srsp_credit_available)
+  `AMU_ASSERT(a_srsp_one_load, !(snp_flight_q && (snp_plain || ack_send)))
+  `AMU_ASSERT(a_snp_flight_data, snp_flight_q |-> victim_data_i.valid)
+  `AMU_ASSERT(a_snp_read_held, snp_read_i.valid && !snp_read_gnt_o |=> snp_read_i.valid && $stable
+                               (snp_read_i.slot))
   `AMU_ASSERT_KNOWN(a_gnt_valid_known, home_gnt_valid_i)
   `AMU_ASSERT_KNOWN(a_rsp_valid_known, home_rsp_valid_i)
-  `AMU_ASSERT_KNOWN(a_snp_valid_known, home_snp_valid_i)
   `AMU_ASSERT_KNOWN(a_release_known, fill_release_i.valid)
   `AMU_ASSERT_KNOWN(a_outputs_known, {home_gnt_credit_o, home_rsp_credit_o, home_srsp_valid_o,
                                       grant_o.valid, proto_err_o, idle_o})

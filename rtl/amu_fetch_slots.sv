@@ -26,6 +26,10 @@ module amu_fetch_slots
     input  home_id_t           retry_id_i,
     output logic               retry_hit_o,        // names a slot waiting for its Grant
     input  backoff_t           retry_backoff_i,    // never 0
+    input  slot_t              query_slot_i,
+    input  amu_snp_lookup_t    snp_captured_i,     // snoop looked up this cycle
+    input  amu_snp_pending_t   snp_pending_i,
+    output logic               query_known_o,      // its ReadUnique reached the home first
     output logic               idle_o
 );
 
@@ -35,49 +39,57 @@ module amu_fetch_slots
   } fetch_entry_t;
 
   // FETCH QUEUE
-  logic                                 queue_push;
-  logic                                 queue_pop;
-  logic                                 queue_head_valid;
-  fetch_entry_t                         queue_head;
-  logic                                 queue_empty;
-  fetch_entry_t                         incoming;
+  logic queue_push;
+  logic queue_pop;
+  logic queue_head_valid;
+  fetch_entry_t queue_head;
+  logic queue_empty;
+  fetch_entry_t incoming;
 
   // SELECTION
-  logic                                 resend;
-  logic                                 send_new;
-  logic                                 candidate_valid;
-  fetch_entry_t                         candidate;
-  logic                                 credit_available;
-  logic               [FETCH_SLOTS-1:0] free_onehot;
-  logic                                 free_any;
-  fetch_id_t                            free_id;
-  logic                                 send;
+  logic resend;
+  logic send_new;
+  logic candidate_valid;
+  fetch_entry_t candidate;
+  logic credit_available;
+  logic [FETCH_SLOTS-1:0] free_onehot;
+  logic free_any;
+  fetch_id_t free_id;
+  logic send;
 
   // FETCH SLOTS
-  logic               [FETCH_SLOTS-1:0] busy_q;
-  logic               [FETCH_SLOTS-1:0] busy_d;
-  logic               [FETCH_SLOTS-1:0] alloc;
-  logic               [FETCH_SLOTS-1:0] gnt_select;
-  logic               [FETCH_SLOTS-1:0] granted;
-  slot_t              [FETCH_SLOTS-1:0] slot_q;
-  line_addr_t         [FETCH_SLOTS-1:0] line_addr_q;
+  logic [FETCH_SLOTS-1:0] busy_q;
+  logic [FETCH_SLOTS-1:0] busy_d;
+  logic [FETCH_SLOTS-1:0] alloc;
+  logic [FETCH_SLOTS-1:0] gnt_select;
+  logic [FETCH_SLOTS-1:0] granted;
+  slot_t [FETCH_SLOTS-1:0] slot_q;
+  line_addr_t [FETCH_SLOTS-1:0] line_addr_q;
 
   // RETRY BACKOFF
-  logic               [FETCH_SLOTS-1:0] retry_select;
-  logic               [FETCH_SLOTS-1:0] retried;
-  logic               [FETCH_SLOTS-1:0] backoff_q;  // waiting out a Retry
-  logic               [FETCH_SLOTS-1:0] backoff_d;
-  logic               [FETCH_SLOTS-1:0] due_q;  // backoff over, resend allowed
-  logic               [FETCH_SLOTS-1:0] due_d;
-  logic               [FETCH_SLOTS-1:0] due_first;
-  logic               [FETCH_SLOTS-1:0] resent;
-  backoff_t           [FETCH_SLOTS-1:0] wait_q;
-  backoff_t           [FETCH_SLOTS-1:0] wait_d;
-  fetch_id_t                            resend_id;
+  logic [FETCH_SLOTS-1:0] retry_select;
+  logic [FETCH_SLOTS-1:0] retried;
+  logic [FETCH_SLOTS-1:0] backoff_q;  // waiting out a Retry
+  logic [FETCH_SLOTS-1:0] backoff_d;
+  logic [FETCH_SLOTS-1:0] due_q;  // backoff over, resend allowed
+  logic [FETCH_SLOTS-1:0] due_d;
+  logic [FETCH_SLOTS-1:0] due_first;
+  logic [FETCH_SLOTS-1:0] resent;
+  backoff_t [FETCH_SLOTS-1:0] wait_q;
+  backoff_t [FETCH_SLOTS-1:0] wait_d;
+  fetch_id_t resend_id;
+
+  // SNOOP QUERY
+  logic [1:0] age_q[FETCH_SLOTS];  // cycles since the first ReadUnique
+  logic [FETCH_SLOTS-1:0] known;
+  logic [FETCH_SLOTS-1:0] gnt_known_sel;
+  logic last_gnt_valid_q;
+  slot_t last_gnt_slot_q;
+  logic last_gnt_known_q;
 
   // REQ FLIT
-  logic                                 req_valid_q;
-  amu_home_req_flit_t                   req_flit_q;
+  logic req_valid_q;
+  amu_home_req_flit_t req_flit_q;
 
   // QUEUE
   // A fetch that finds the queue empty, a free slot and a credit is sent at
@@ -134,8 +146,22 @@ module amu_fetch_slots
   );
 
   // A resend takes the REQ channel ahead of a new fetch, which waits a cycle.
-  assign resend = (|due_q) && credit_available;
-  assign send_new = candidate_valid && free_any && credit_available && !resend;
+  // A line with a SnpResp still to go waits, so the two never meet at the
+  // ports in one cycle.
+  logic resend_held;
+  logic new_held;
+
+  always_comb begin
+    resend_held = snp_captured_i.valid && snp_captured_i.line_addr == line_addr_q[resend_id];
+    new_held = snp_captured_i.valid && snp_captured_i.line_addr == candidate.line_addr;
+    for (int k = 0; k < SNP_CREDITS; k++) begin
+      resend_held |= snp_pending_i[k].valid && snp_pending_i[k].line_addr == line_addr_q[resend_id];
+      new_held |= snp_pending_i[k].valid && snp_pending_i[k].line_addr == candidate.line_addr;
+    end
+  end
+
+  assign resend = (|due_q) && credit_available && !resend_held;
+  assign send_new = candidate_valid && free_any && credit_available && !resend && !new_held;
   assign send = resend || send_new;
 
   // GRANT AND RETRY LOOKUP
@@ -221,6 +247,43 @@ module amu_fetch_slots
       req_flit_q.line_addr <= candidate.line_addr;
     end
   end
+
+  // SNOOP QUERY
+  // Asked in the cycle after a snoop's CAM lookup, two cycles after the snoop
+  // was on SNP. A ReadUnique is known to the home when it was on REQ before
+  // the snoop, so 3 cycles before the query, or 2 cycles before a Grant that
+  // came in the cycle before the query and already freed its slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < FETCH_SLOTS; i++) begin
+        age_q[i] <= '0;
+      end
+      last_gnt_valid_q <= 1'b0;
+      last_gnt_slot_q  <= '0;
+      last_gnt_known_q <= 1'b0;
+    end else begin
+      for (int i = 0; i < FETCH_SLOTS; i++) begin
+        if (alloc[i]) begin
+          age_q[i] <= '0;
+        end else if (age_q[i] != 2'd3) begin
+          age_q[i] <= age_q[i] + 2'd1;
+        end
+      end
+      last_gnt_valid_q <= gnt_hit_o;
+      last_gnt_slot_q  <= gnt_slot_o;
+      last_gnt_known_q <= |gnt_known_sel;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < FETCH_SLOTS; i++) begin
+      known[i] = busy_q[i] && age_q[i] == 2'd3 && slot_q[i] == query_slot_i;
+      gnt_known_sel[i] = granted[i] && age_q[i] >= 2'd2;
+    end
+  end
+
+  assign query_known_o = (|known)
+      || (last_gnt_valid_q && last_gnt_known_q && last_gnt_slot_q == query_slot_i);
 
   assign home_req_valid_o = req_valid_q;
   assign home_req_flit_o = req_flit_q;

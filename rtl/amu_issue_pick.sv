@@ -1,4 +1,4 @@
-// First issue stage, which picks one ready line with fills ahead of a round robin.
+// First issue stage, picking one ready line with snooped lines and fills ahead of a round robin.
 module amu_issue_pick
   import amu_pkg::*;
 #(
@@ -9,7 +9,9 @@ module amu_issue_pick
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
+    input  logic              hold_i,       // no pick, and P2 keeps its pick
     input  logic  [LINES-1:0] ready_i,      // registered ready vector
+    input  logic  [LINES-1:0] first_i,      // ready lines a snoop waits on
     input  logic  [LINES-1:0] fill_i,       // ready lines whose fill head waits
     input  logic              err_ready_i,  // decode errors waiting
     output logic  [LINES-1:0] pick_oh_o,    // line picked this cycle
@@ -48,29 +50,35 @@ module amu_issue_pick
   endfunction
 
   // PICK
-  // The error chain takes the top position of the round robin. The three
+  // The error chain takes the top position of the round robin. The four
   // searches run side by side, and the top bit of each prefix tells whether
   // its vector has any bit set.
   logic [N-1:0] request;
   logic [N-1:0] above_q;  // positions after the last round-robin pick
   logic [N-1:0] above_d;
   logic [N-1:0] masked;
+  logic [N-1:0] first_vec;
   logic [N-1:0] fill_vec;
   logic [N-1:0] masked_below;
   logic [N-1:0] request_below;
+  logic [N-1:0] first_below;
   logic [N-1:0] fill_below;
   logic [N-1:0] pick;
 
   assign request = {err_ready_i, ready_i};
   assign masked = request & above_q;
+  assign first_vec = {1'b0, first_i};
   assign fill_vec = {1'b0, fill_i};
   assign masked_below = at_or_below(masked);
   assign request_below = at_or_below(request);
+  assign first_below = at_or_below(first_vec);
   assign fill_below = at_or_below(fill_vec);
 
   always_comb begin
     above_d = above_q;
-    if (fill_below[N-1]) begin
+    if (first_below[N-1]) begin
+      pick = first_vec & ~(first_below << 1);
+    end else if (fill_below[N-1]) begin
       pick = fill_vec & ~(fill_below << 1);
     end else if (masked_below[N-1]) begin
       pick    = masked & ~(masked_below << 1);
@@ -83,8 +91,8 @@ module amu_issue_pick
     end
   end
 
-  assign pick_oh_o  = pick[LINES-1:0];
-  assign pick_err_o = pick[LINES];
+  assign pick_oh_o  = hold_i ? '0 : pick[LINES-1:0];
+  assign pick_err_o = !hold_i && pick[LINES];
 
   // P2 REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -93,7 +101,7 @@ module amu_issue_pick
       p2_valid_o <= 1'b0;
       p2_err_o   <= 1'b0;
       p2_slot_o  <= '0;
-    end else begin
+    end else if (!hold_i) begin
       above_q    <= above_d;
       p2_valid_o <= request_below[N-1];
       p2_err_o   <= pick[LINES];
@@ -105,6 +113,8 @@ module amu_issue_pick
   `AMU_ASSERT(PickOneHot, $onehot0(pick))
   `AMU_ASSERT(PickIsReady, (pick & ~request) == '0)
   `AMU_ASSERT(FillIsReady, (fill_i & ~ready_i) == '0)
+  `AMU_ASSERT(FirstIsReady, (first_i & ~ready_i) == '0)
+  `AMU_ASSERT(HoldKeepsP2, hold_i |=> $stable({p2_valid_o, p2_err_o, p2_slot_o}))
   `AMU_ASSERT(PickWhenAnyReady, (|request) |-> (|pick))
   `AMU_ASSERT_KNOWN(P2ValidKnown, p2_valid_o)
 

@@ -8,37 +8,49 @@ module amu_line_dir
     parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER
     /* verilator lint_on VARHIDDEN */
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
+    input  logic             clk_i,
+    input  logic             rst_ni,
     // REQUEST INTAKE
-    input  logic            dec_valid_i,
-    input  amu_dec_req_t    dec_req_i,
-    output logic            dec_ready_o,
+    input  logic             dec_valid_i,
+    input  amu_dec_req_t     dec_req_i,
+    output logic             dec_ready_o,
     // ENTRY ALLOCATION
-    input  logic            entry_avail_i,   // one entry free
-    input  logic            entry_avail2_i,  // two entries free
-    input  entry_t          alloc_entry_i,
-    output logic            alloc_o,
-    output amu_issue_t      alloc_issue_o,
-    output logic            link_o,
-    output entry_t          link_prev_o,
+    input  logic             entry_avail_i,      // one entry free
+    input  logic             entry_avail2_i,     // two entries free
+    input  entry_t           alloc_entry_i,
+    output logic             alloc_o,
+    output amu_issue_t       alloc_issue_o,
+    output logic             link_o,
+    output entry_t           link_prev_o,
     // HEAD READ
-    output entry_t          head_entry_o,
-    input  amu_issue_t      head_issue_i,
-    input  entry_t          head_next_i,
+    output entry_t           head_entry_o,
+    input  amu_issue_t       head_issue_i,
+    input  entry_t           head_next_i,
     // EXECUTE
-    output amu_issue_t      issue_o,
-    input  amu_line_evt_t   line_evt_i,
+    output amu_issue_t       issue_o,
+    input  amu_line_evt_t    line_evt_i,
     // COHERENT REQUESTER
-    output amu_fetch_req_t  fetch_o,
-    input  amu_grant_evt_t  grant_i,
-    output amu_fail_line_t  fail_line_o,
-    output amu_evict_req_t  evict_o,
-    input  logic            evict_ready_i,
-    input  amu_wb_ack_evt_t wb_ack_i,
+    output amu_fetch_req_t   fetch_o,
+    input  amu_grant_evt_t   grant_i,
+    output amu_fail_line_t   fail_line_o,
+    output amu_evict_req_t   evict_o,
+    input  logic             evict_ready_i,
+    input  amu_wb_ack_evt_t  wb_ack_i,
+    // SNOOPS
+    input  amu_snp_lookup_t  snp_lookup_i,       // CAM lookup this cycle, ahead of I1
+    output snp_count_t       snp_busy_o,
+    output slot_t            snp_query_slot_o,
+    input  logic             snp_fetch_known_i,
+    output logic             snp_proto_err_o,
+    output amu_snp_pending_t snp_pending_o,
+    output amu_snp_answer_t  snp_answer_o,
+    input  logic             srsp_credit_i,
+    input  logic             srsp_flit_free_i,
+    output amu_snp_read_t    snp_read_o,
+    input  logic             snp_read_gnt_i,
     // STATUS
-    output logic            busy_o,
-    output logic            held_o
+    output logic             busy_o,
+    output logic             held_o
 );
 
   `include "amu_assert.svh"
@@ -89,9 +101,6 @@ module amu_line_dir
   endfunction
 
   // LINE RECORDS
-  // Closed lines come from snoops, which this build does not take yet. The
-  // flag is kept so that intake and issue already treat a closed line as not
-  // held.
   amu_line_state_e state_q[LINES];
   amu_line_state_e state_d[LINES];
   line_addr_t tag_q[LINES];
@@ -107,8 +116,12 @@ module amu_line_dir
   logic [LINES-1:0] single_d;
   logic [LINES-1:0] use_q;
   logic [LINES-1:0] use_d;
-  logic [LINES-1:0] closed_q;
+  logic [LINES-1:0] closed_q;  // a snoop closed the line
   logic [LINES-1:0] closed_d;
+  logic [LINES-1:0] forced_q;  // one waiting op of a closed line may issue
+  logic [LINES-1:0] forced_d;
+  logic [LINES-1:0] evict_dirty_q;  // Evicting with a WriteBack
+  logic [LINES-1:0] evict_dirty_d;
   logic [LINES-1:0] failed_q;  // Grant with error, entries answered ST_ERR_FETCH
   logic [LINES-1:0] failed_d;
   logic [LINES-1:0] fill_sent_q;  // head op of the fill has issued
@@ -117,6 +130,8 @@ module amu_line_dir
   logic [LINES-1:0] ready_d;
   logic [LINES-1:0] fill_ready_q;
   logic [LINES-1:0] fill_ready_d;
+  logic [LINES-1:0] first_q;  // ready lines a snoop waits on
+  logic [LINES-1:0] first_d;
 
   // Decode errors wait in a chain of their own when E1 is taken.
   entry_t err_head_q;
@@ -149,6 +164,22 @@ module amu_line_dir
   logic busy_q;
   logic held_q;
 
+  // SNOOP TRACKERS
+  slot_t stage_slot[STAGES];
+  logic snp_pin_valid;
+  slot_t snp_pin_slot;
+  logic snp_close;
+  logic snp_force;
+  slot_t snp_close_slot;
+  logic snp_release;
+  slot_t snp_release_slot;
+  amu_fetch_req_t snp_refetch;
+  logic snp_refetch_taken;
+  logic [LINES-1:0] snp_pin;
+  logic [LINES-1:0] close_oh;
+  logic [LINES-1:0] force_oh;
+  logic [LINES-1:0] release_oh;
+
   // ISSUE PICK (P1)
   logic [LINES-1:0] pick_oh;
   logic pick_err;
@@ -156,13 +187,16 @@ module amu_line_dir
   logic p2_err;
   slot_t p2_slot_full;
   slot_idx_t p2_slot;
+  logic hold;  // no issue this cycle, so E1 is free for a snoop read next cycle
 
   amu_issue_pick #(
       .LINES(LINES)
   ) u_issue_pick (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .hold_i     (hold),
       .ready_i    (ready_q),
+      .first_i    (first_q),
       .fill_i     (fill_ready_q),
       .err_ready_i(err_ready_q),
       .pick_oh_o  (pick_oh),
@@ -175,8 +209,12 @@ module amu_line_dir
   assign p2_slot = slot_idx_t'(p2_slot_full);
 
   // I1 CAM SEARCH
+  // A snoop takes the search port ahead of the request in I1, which waits.
+  // The select is registered, so the key mux sits ahead of the compare.
+  line_addr_t             cam_key;
   logic       [LINES-1:0] line_valid;
   logic       [LINES-1:0] cam_hit;
+  slot_idx_t              cam_slot;
   logic                   i1_same_as_i2;
   logic                   i1_hit;
   slot_idx_t              i1_slot;
@@ -203,18 +241,22 @@ module amu_line_dir
   slot_idx_t              i2_res_slot;
   logic       [LINES-1:0] i2_pin;
 
+  assign cam_key = snp_lookup_i.valid ? snp_lookup_i.line_addr : dec_req_i.line_addr;
+
   // A failed line no longer matches, so new requests fetch it again.
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
       line_valid[s] = (state_q[s] != LINE_INVALID) && !failed_q[s];
-      cam_hit[s] = line_valid[s] && (tag_q[s] == dec_req_i.line_addr);
+      cam_hit[s] = line_valid[s] && (tag_q[s] == cam_key);
     end
   end
+
+  assign cam_slot = encode(cam_hit);
 
   // Two back-to-back misses to one line must share the slot that I2 is taking now.
   assign i1_same_as_i2 = i2_valid_q && !i2_is_err && (i2_line_q == dec_req_i.line_addr);
   assign i1_hit = i1_same_as_i2 || (|cam_hit);
-  assign i1_slot = i1_same_as_i2 ? i2_res_slot : encode(cam_hit);
+  assign i1_slot = i1_same_as_i2 ? i2_res_slot : cam_slot;
 
   always_comb begin
     i1_issue = '0;
@@ -233,7 +275,8 @@ module amu_line_dir
   end
 
   // An I2 request keeps its entry reserved, so intake needs a second free one.
-  assign dec_ready_o = (!i2_valid_q || !i2_stall) && (i2_valid_q ? entry_avail2_i : entry_avail_i);
+  assign dec_ready_o = !snp_lookup_i.valid && (!i2_valid_q || !i2_stall)
+      && (i2_valid_q ? entry_avail2_i : entry_avail_i);
   assign i1_take = dec_valid_i && dec_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -264,7 +307,7 @@ module amu_line_dir
 
   always_comb begin
     i2_fast = 1'b0;
-    if (i2_valid_q && !p2_valid) begin
+    if (i2_valid_q && !p2_valid && !hold) begin
       i2_fast = i2_is_err || (i2_match && is_held(state_q[i2_slot_q]) && !nonempty_q[i2_slot_q] &&
                               !closed_q[i2_slot_q]);
     end
@@ -275,7 +318,7 @@ module amu_line_dir
   assign i2_miss = i2_valid_q && !i2_is_err && !i2_match;
 
   // A pending refetch owns the fetch port this cycle, so a miss waits.
-  assign i2_alloc = i2_miss && alloc_avail_q && !refetch_valid_q;
+  assign i2_alloc = i2_miss && alloc_avail_q && !refetch_valid_q && !snp_refetch.valid;
   assign i2_stall = i2_miss && !i2_alloc;
   assign i2_go = i2_valid_q && !i2_stall;
   assign i2_res_slot = i2_match ? i2_slot_q : alloc_slot_q;
@@ -291,14 +334,18 @@ module amu_line_dir
   assign link_prev_o = i2_is_err ? err_tail_q : tail_q[i2_slot_q];
 
   // P2 HEAD READ AND ISSUE
+  logic       p2_go;
   logic       p2_line;
   logic       p2_fill;
   logic       p2_next_is_tail;
   amu_issue_t p2_issue;
   logic       line_issue;
 
-  assign p2_line = p2_valid && !p2_err;
-  assign p2_fill = p2_line && (state_q[p2_slot] == LINE_FILLING) && !fill_sent_q[p2_slot];
+  // A pick made before its line closed is dropped here, unless it is the op
+  // the snoop lets through or the fill head.
+  assign p2_go = p2_valid && !hold;
+  assign p2_fill = (state_q[p2_slot] == LINE_FILLING) && !fill_sent_q[p2_slot];
+  assign p2_line = p2_go && !p2_err && (!closed_q[p2_slot] || forced_q[p2_slot] || p2_fill);
   assign head_entry_o = p2_err ? err_head_q : head_q[p2_slot];
   assign p2_next_is_tail = head_next_i == (p2_err ? err_tail_q : tail_q[p2_slot]);
 
@@ -309,7 +356,7 @@ module amu_line_dir
     p2_issue.slot       = p2_err ? '0 : p2_slot_full;
     p2_issue.from_table = 1'b1;
     p2_issue.payload    = '0;
-    p2_issue.fill       = p2_fill;
+    p2_issue.fill       = p2_line && p2_fill;
     p2_issue.fill_idx   = p2_fill ? fill_idx_q[p2_slot] : '0;
     if (p2_line && failed_q[p2_slot]) begin
       p2_issue.status = ST_ERR_FETCH;
@@ -319,7 +366,7 @@ module amu_line_dir
   // Table issue has E1 first, and the fast path takes it only in a free cycle.
   always_comb begin
     issue_o = '0;
-    if (p2_valid) begin
+    if (p2_line || (p2_go && p2_err)) begin
       issue_o = p2_issue;
     end else if (i2_fast) begin
       issue_o       = i2_issue_q;
@@ -358,6 +405,60 @@ module amu_line_dir
     inflight = inflight_early | slot_bit(shadow_valid_q[STAGES-1], shadow_slot_q[STAGES-1]);
   end
 
+  // SNOOPS
+  always_comb begin
+    for (int k = 0; k < STAGES; k++) begin
+      stage_slot[k] = slot_t'(shadow_slot_q[k]);
+    end
+  end
+
+  amu_snoop #(
+      .LINES (LINES),
+      .STAGES(STAGES)
+  ) u_snoop (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lookup_valid_i  (snp_lookup_i.valid),
+      .lookup_hit_i    (|cam_hit),
+      .lookup_slot_i   (slot_t'(cam_slot)),
+      .lookup_line_i   (snp_lookup_i.line_addr),
+      .state_i         (state_q),
+      .nonempty_i      (nonempty_q),
+      .forced_i        (forced_q),
+      .evict_dirty_i   (evict_dirty_q),
+      .stage_valid_i   (shadow_valid_q),
+      .stage_slot_i    (stage_slot),
+      .issue_valid_i   (line_issue),
+      .issue_slot_i    (issue_o.slot),
+      .line_evt_i      (line_evt_i),
+      .query_slot_o    (snp_query_slot_o),
+      .fetch_known_i   (snp_fetch_known_i),
+      .pin_valid_o     (snp_pin_valid),
+      .pin_slot_o      (snp_pin_slot),
+      .close_valid_o   (snp_close),
+      .force_valid_o   (snp_force),
+      .close_slot_o    (snp_close_slot),
+      .release_valid_o (snp_release),
+      .release_slot_o  (snp_release_slot),
+      .release_chain_i (nonempty_d[slot_idx_t'(snp_release_slot)]),
+      .refetch_o       (snp_refetch),
+      .refetch_taken_i (snp_refetch_taken),
+      .hold_o          (hold),
+      .busy_o          (snp_busy_o),
+      .proto_err_o     (snp_proto_err_o),
+      .pending_o       (snp_pending_o),
+      .answer_o        (snp_answer_o),
+      .srsp_credit_i   (srsp_credit_i),
+      .srsp_flit_free_i(srsp_flit_free_i),
+      .read_o          (snp_read_o),
+      .read_gnt_i      (snp_read_gnt_i)
+  );
+
+  assign snp_pin = slot_bit(snp_pin_valid, slot_idx_t'(snp_pin_slot));
+  assign close_oh = slot_bit(snp_close, slot_idx_t'(snp_close_slot));
+  assign force_oh = slot_bit(snp_force, slot_idx_t'(snp_close_slot));
+  assign release_oh = slot_bit(snp_release, slot_idx_t'(snp_release_slot));
+
   // EVICTOR
   logic [LINES-1:0] held;
   logic [LINES-1:0] dirty;
@@ -370,7 +471,7 @@ module amu_line_dir
       held[s]  = is_held(state_q[s]);
       dirty[s] = state_q[s] == LINE_UNIQUE_DIRTY;
     end
-    evict_ok = held & ~nonempty_q & ~closed_q & ~inflight & ~i2_pin;
+    evict_ok = held & ~nonempty_q & ~closed_q & ~inflight & ~i2_pin & ~snp_pin;
   end
 
   amu_evictor #(
@@ -383,8 +484,8 @@ module amu_line_dir
       .use_i        (use_q),
       .dirty_i      (dirty),
       .tag_i        (tag_q),
-      .i1_valid_i   (dec_valid_i),
-      .i1_line_i    (dec_req_i.line_addr),
+      .i1_valid_i   (dec_valid_i || snp_lookup_i.valid),
+      .i1_line_i    (cam_key),
       .evict_ready_i(evict_ready_i),
       .use_clear_o  (use_clear),
       .evict_o      (evict_o)
@@ -452,7 +553,7 @@ module amu_line_dir
     err_tail_d = err_tail_q;
     err_nonempty_d = err_nonempty_q;
     err_single_d = err_single_q;
-    if (p2_valid && p2_err) begin
+    if (p2_go && p2_err) begin
       if (err_single_q) begin
         err_nonempty_d = 1'b0;
         err_single_d   = 1'b0;
@@ -491,7 +592,9 @@ module amu_line_dir
       fill_idx_d[s] = fill_idx_q[s];
       failed_d[s] = failed_q[s];
       fill_sent_d[s] = fill_sent_q[s];
-      closed_d[s] = closed_q[s];
+      closed_d[s] = closed_q[s] || close_oh[s];
+      forced_d[s] = forced_q[s] || force_oh[s];
+      evict_dirty_d[s] = evict_dirty_q[s];
       use_d[s] = (use_q[s] && !use_clear[s]) || touch_oh[s];
 
       if (alloc_oh[s]) begin
@@ -499,6 +602,7 @@ module amu_line_dir
         failed_d[s] = 1'b0;
         fill_sent_d[s] = 1'b0;
         closed_d[s] = 1'b0;
+        forced_d[s] = 1'b0;
       end
 
       if (grant_oh[s]) begin
@@ -514,6 +618,9 @@ module amu_line_dir
       if (pop_oh[s] && p2_fill) begin
         fill_sent_d[s] = 1'b1;
       end
+      if (pop_oh[s]) begin
+        forced_d[s] = 1'b0;
+      end
 
       if (evt_oh[s]) begin
         if (line_evt_i.fill) begin
@@ -526,6 +633,7 @@ module amu_line_dir
 
       if (evict_oh[s]) begin
         state_d[s] = LINE_EVICTING;
+        evict_dirty_d[s] = dirty[s];
       end
 
       // Requests that chained on the line while it was written back fetch it again.
@@ -537,22 +645,41 @@ module amu_line_dir
         state_d[s]  = LINE_INVALID;
         failed_d[s] = 1'b0;
       end
+
+      // The snoop answer gives the line up. Requests that chained on it
+      // since the close fetch it again. An op in E5 may still write the slot
+      // in this cycle, which is harmless once the line is gone.
+      if (release_oh[s]) begin
+        state_d[s] = nonempty_d[s] ? LINE_FETCHING : LINE_INVALID;
+        fill_sent_d[s] = 1'b0;
+        closed_d[s] = 1'b0;
+        forced_d[s] = 1'b0;
+      end
     end
   end
 
   // READY VECTOR
-  // A line picked now whose next P2 read takes its last entry, or its fill
-  // head, is not offered to the next pick.
+  // A line picked now whose next P2 read takes its last entry, its fill head
+  // or its forced op is not offered to the next pick. During a hold the line
+  // waiting in P2 is the one picked.
+  logic [LINES-1:0] next_p2_oh;
+  logic             next_p2_err;
+
+  assign next_p2_oh  = hold ? slot_bit(p2_valid && !p2_err, p2_slot) : pick_oh;
+  assign next_p2_err = hold ? (p2_valid && p2_err) : pick_err;
+
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
       logic fill_pending;
       logic base;
       fill_pending = (state_d[s] == LINE_FILLING) && !fill_sent_d[s];
-      base = nonempty_d[s] && !closed_d[s] && (is_held(state_d[s]) || fill_pending || failed_d[s]);
-      ready_d[s] = base && !(pick_oh[s] && (single_d[s] || fill_pending));
+      base = nonempty_d[s] && (!closed_d[s] || forced_d[s] || fill_pending) &&
+          (is_held(state_d[s]) || fill_pending || failed_d[s]);
+      ready_d[s] = base && !(next_p2_oh[s] && (single_d[s] || fill_pending || forced_d[s]));
       fill_ready_d[s] = ready_d[s] && fill_pending;
+      first_d[s] = ready_d[s] && closed_d[s];
     end
-    err_ready_d = err_nonempty_d && !(pick_err && err_single_d);
+    err_ready_d = err_nonempty_d && !(next_p2_err && err_single_d);
   end
 
   // SLOT ALLOCATION
@@ -575,6 +702,7 @@ module amu_line_dir
   end
 
   assign spare_d = spare_q + count_t'(evict_o.valid) + count_t'(cleanup)
+      + count_t'(snp_release && !nonempty_d[slot_idx_t'(snp_release_slot)])
       - count_t'(i2_alloc) - count_t'(wb_refetch);
 
   assign refetch_valid_d = wb_refetch;
@@ -587,12 +715,16 @@ module amu_line_dir
       fetch_o.valid     = 1'b1;
       fetch_o.slot      = slot_t'(refetch_slot_q);
       fetch_o.line_addr = tag_q[refetch_slot_q];
+    end else if (snp_refetch.valid) begin
+      fetch_o = snp_refetch;
     end else if (i2_alloc) begin
       fetch_o.valid     = 1'b1;
       fetch_o.slot      = slot_t'(alloc_slot_q);
       fetch_o.line_addr = i2_line_q;
     end
   end
+
+  assign snp_refetch_taken = snp_refetch.valid && !refetch_valid_q;
 
   // STATUS
   logic             busy_d;
@@ -622,10 +754,13 @@ module amu_line_dir
       single_q        <= '0;
       use_q           <= '0;
       closed_q        <= '0;
+      forced_q        <= '0;
+      evict_dirty_q   <= '0;
       failed_q        <= '0;
       fill_sent_q     <= '0;
       ready_q         <= '0;
       fill_ready_q    <= '0;
+      first_q         <= '0;
       err_head_q      <= '0;
       err_tail_q      <= '0;
       err_nonempty_q  <= 1'b0;
@@ -649,10 +784,13 @@ module amu_line_dir
       single_q        <= single_d;
       use_q           <= use_d;
       closed_q        <= closed_d;
+      forced_q        <= forced_d;
+      evict_dirty_q   <= evict_dirty_d;
       failed_q        <= failed_d;
       fill_sent_q     <= fill_sent_d;
       ready_q         <= ready_d;
       fill_ready_q    <= fill_ready_d;
+      first_q         <= first_d;
       err_head_q      <= err_head_d;
       err_tail_q      <= err_tail_d;
       err_nonempty_q  <= err_nonempty_d;
@@ -681,11 +819,19 @@ module amu_line_dir
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic   [LINES-1:0] chain_ok;
-  logic   [LINES-1:0] fetching_has_chain;
-  logic   [LINES-1:0] fail_only_fetching;
-  logic   [LINES-1:0] wb_pending_match;
-  count_t             spare_count;
+  logic      [LINES-1:0] chain_ok;
+  logic      [LINES-1:0] fetching_has_chain;
+  logic      [LINES-1:0] fail_only_fetching;
+  logic      [LINES-1:0] wb_pending_match;
+  logic      [LINES-1:0] closed_held;
+  slot_idx_t             release_idx;
+  logic                  release_closed;
+  logic                  release_held;
+  count_t                spare_count;
+
+  assign release_idx = slot_idx_t'(snp_release_slot);
+  assign release_closed = closed_q[release_idx] || close_oh[release_idx];
+  assign release_held = held[release_idx] || (evt_oh[release_idx] && line_evt_i.fill);
 
   always_comb begin
     spare_count = '0;
@@ -696,6 +842,7 @@ module amu_line_dir
       fetching_has_chain[s] = (state_q[s] != LINE_FETCHING) || failed_q[s] || nonempty_q[s];
       fail_only_fetching[s] = !failed_q[s] || (state_q[s] == LINE_FETCHING);
       wb_pending_match[s] = (state_q[s] == LINE_EVICTING) && (tag_q[s] == fetch_o.line_addr);
+      closed_held[s] = !closed_q[s] || held[s] || state_q[s] == LINE_FILLING;
       if (state_q[s] == LINE_INVALID || state_q[s] == LINE_EVICTING) begin
         spare_count = spare_count + count_t'(1);
       end
@@ -718,12 +865,12 @@ module amu_line_dir
   `AMU_ASSERT(SpareCount, spare_q == spare_count)
   `AMU_ASSERT(AllocSlotInvalid, alloc_avail_q |-> state_q[alloc_slot_q] == LINE_INVALID)
   `AMU_ASSERT(PopNonEmpty, p2_line |-> nonempty_q[p2_slot])
-  `AMU_ASSERT(PopErrNonEmpty, p2_valid && p2_err |-> err_nonempty_q)
+  `AMU_ASSERT(PopErrNonEmpty, p2_go && p2_err |-> err_nonempty_q)
   `AMU_ASSERT(OneIssue, !(p2_valid && i2_fast))
   `AMU_ASSERT(
       IssueToHeldLine,
-      issue_o.valid && line_issue && issue_o.status == ST_OK |-> held[p2_valid?p2_slot : i2_slot_q] || p2_fill)
-  `AMU_ASSERT(FillWithHead, p2_fill |-> state_q[p2_slot] == LINE_FILLING && !failed_q[p2_slot])
+      issue_o.valid && line_issue && issue_o.status == ST_OK |-> held[p2_line?p2_slot : i2_slot_q] || p2_fill)
+  `AMU_ASSERT(FillWithHead, p2_line && p2_fill |-> !failed_q[p2_slot])
   `AMU_ASSERT(FilledLineQuiet, p2_line && state_q[p2_slot] == LINE_FILLING |-> p2_fill)
   `AMU_ASSERT(EvictHeldIdle, evict_o.valid |-> evict_ok[slot_idx_t'(evict_o.slot)])
   `AMU_ASSERT(EvictNotPinned, evict_o.valid |-> !i2_pin[slot_idx_t'(evict_o.slot)])
@@ -742,6 +889,17 @@ module amu_line_dir
   `AMU_ASSERT(NoFetchDuringWriteBack, fetch_o.valid |-> !(|wb_pending_match))
   `AMU_ASSERT(RefetchMatchesChain, wb_refetch == |(wb_oh & nonempty_d))
   `AMU_ASSERT(RefetchIsFetching, refetch_valid_q |-> state_q[refetch_slot_q] == LINE_FETCHING)
+  `AMU_ASSERT(SnoopRefetchIsFetching,
+              snp_refetch.valid |-> state_q[slot_idx_t'(snp_refetch.slot)] == LINE_FETCHING)
+  `AMU_ASSERT(ForcedOnlyClosed, (forced_q & ~closed_q) == '0)
+  `AMU_ASSERT(ClosedOnlyHeld, &closed_held)
+  `AMU_ASSERT(ClosedIssueLetThrough, p2_line && closed_q[p2_slot] |-> forced_q[p2_slot] || p2_fill)
+  `AMU_ASSERT(NoFastToClosed, i2_fast && !i2_is_err |-> !closed_q[i2_slot_q])
+  `AMU_ASSERT(NoIssueInHold, hold |-> !issue_o.valid)
+  `AMU_ASSERT(CloseOpenLine, snp_close |-> !closed_q[slot_idx_t'(snp_close_slot)])
+  `AMU_ASSERT(ReleaseClosedHeld, snp_release |-> release_closed && release_held)
+  `AMU_ASSERT(EvictNotClosed, evict_o.valid |-> !closed_q[slot_idx_t'(evict_o.slot)])
+  `AMU_ASSERT(NoFetchOfLookedUpLine, snp_lookup_i.valid |-> !dec_ready_o)
   `AMU_ASSERT_KNOWN(DecReadyKnown, dec_ready_o)
   `AMU_ASSERT_KNOWN(IssueValidKnown, issue_o.valid)
   `AMU_ASSERT_KNOWN(FetchValidKnown, fetch_o.valid)

@@ -297,6 +297,33 @@ package amu_pkg;
     line_data_t data;
   } amu_victim_data_t;
 
+  // SNOOPS
+  // Snoops in the unit, captured or tracked, number at most SNP_CREDITS.
+  typedef logic [$clog2(SNP_CREDITS + 1)-1:0] snp_count_t;
+
+  // Captured snoop, looked up in the CAM ahead of the request in I1
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line_addr;
+  } amu_snp_lookup_t;
+
+  // Snoop answer: SnpResp sent now, or SnpRespData whose credit is taken now
+  // and whose line read follows
+  typedef struct packed {
+    logic       valid;
+    logic       data;
+    line_addr_t line_addr;
+  } amu_snp_answer_t;
+
+  typedef struct packed {
+    logic       valid;
+    slot_t      slot;
+    line_addr_t line_addr;
+  } amu_snp_read_t;
+
+  // Lines whose SnpResp is still to go, one per tracker
+  typedef amu_snp_lookup_t [SNP_CREDITS-1:0] amu_snp_pending_t;
+
   // ERROR EVENT, to the error status registers
   typedef struct packed {
     logic        valid;

@@ -122,59 +122,83 @@ module amu_top
   );
 
   // LINE DIRECTORY AND REQUEST TABLE
-  logic            entry_avail;
-  logic            entry_avail2;
-  entry_t          alloc_entry;
-  logic            alloc;
-  amu_issue_t      alloc_issue;
-  logic            link;
-  entry_t          link_prev;
-  entry_t          head_entry;
-  amu_issue_t      head_issue;
-  entry_t          head_next;
-  amu_issue_t      issue;
-  amu_payload_t    payload;
-  amu_cpl_t        cpl;
-  amu_line_evt_t   line_evt;
-  amu_fetch_req_t  fetch;
-  amu_grant_evt_t  grant;
-  amu_evict_req_t  evict;
-  logic            evict_ready;
-  amu_wb_ack_evt_t wb_ack;
-  amu_err_evt_t    err_evt;
-  logic            lines_busy;
-  logic            lines_held;
-  logic            table_empty;
+  logic             entry_avail;
+  logic             entry_avail2;
+  entry_t           alloc_entry;
+  logic             alloc;
+  amu_issue_t       alloc_issue;
+  logic             link;
+  entry_t           link_prev;
+  entry_t           head_entry;
+  amu_issue_t       head_issue;
+  entry_t           head_next;
+  amu_issue_t       issue;
+  amu_payload_t     payload;
+  amu_cpl_t         cpl;
+  amu_line_evt_t    line_evt;
+  amu_fetch_req_t   fetch;
+  amu_grant_evt_t   grant;
+  amu_evict_req_t   evict;
+  logic             evict_ready;
+  amu_wb_ack_evt_t  wb_ack;
+  amu_err_evt_t     err_evt;
+  logic             lines_busy;
+  logic             lines_held;
+  logic             table_empty;
+
+  // Snoops between the directory and the coherent requester
+  amu_snp_lookup_t  snp_lookup;
+  snp_count_t       snp_busy;
+  slot_t            snp_query_slot;
+  logic             snp_fetch_known;
+  logic             snp_proto_err;
+  amu_snp_pending_t snp_pending;
+  amu_snp_answer_t  snp_answer;
+  logic             srsp_credit;
+  logic             srsp_flit_free;
+  amu_snp_read_t    snp_read;
+  logic             snp_read_gnt;
 
   amu_line_dir #(
       .LINES          (LINES),
       .EVICT_LOW_WATER(EVICT_LOW_WATER)
   ) u_line_dir (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .dec_valid_i   (dec_valid),
-      .dec_req_i     (dec_req),
-      .dec_ready_o   (dec_ready),
-      .entry_avail_i (entry_avail),
-      .entry_avail2_i(entry_avail2),
-      .alloc_entry_i (alloc_entry),
-      .alloc_o       (alloc),
-      .alloc_issue_o (alloc_issue),
-      .link_o        (link),
-      .link_prev_o   (link_prev),
-      .head_entry_o  (head_entry),
-      .head_issue_i  (head_issue),
-      .head_next_i   (head_next),
-      .issue_o       (issue),
-      .line_evt_i    (line_evt),
-      .fetch_o       (fetch),
-      .grant_i       (grant),
-      .fail_line_o   (fail_line),
-      .evict_o       (evict),
-      .evict_ready_i (evict_ready),
-      .wb_ack_i      (wb_ack),
-      .busy_o        (lines_busy),
-      .held_o        (lines_held)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .dec_valid_i      (dec_valid),
+      .dec_req_i        (dec_req),
+      .dec_ready_o      (dec_ready),
+      .entry_avail_i    (entry_avail),
+      .entry_avail2_i   (entry_avail2),
+      .alloc_entry_i    (alloc_entry),
+      .alloc_o          (alloc),
+      .alloc_issue_o    (alloc_issue),
+      .link_o           (link),
+      .link_prev_o      (link_prev),
+      .head_entry_o     (head_entry),
+      .head_issue_i     (head_issue),
+      .head_next_i      (head_next),
+      .issue_o          (issue),
+      .line_evt_i       (line_evt),
+      .fetch_o          (fetch),
+      .grant_i          (grant),
+      .fail_line_o      (fail_line),
+      .evict_o          (evict),
+      .evict_ready_i    (evict_ready),
+      .wb_ack_i         (wb_ack),
+      .snp_lookup_i     (snp_lookup),
+      .snp_busy_o       (snp_busy),
+      .snp_query_slot_o (snp_query_slot),
+      .snp_fetch_known_i(snp_fetch_known),
+      .snp_proto_err_o  (snp_proto_err),
+      .snp_pending_o    (snp_pending),
+      .snp_answer_o     (snp_answer),
+      .srsp_credit_i    (srsp_credit),
+      .srsp_flit_free_i (srsp_flit_free),
+      .snp_read_o       (snp_read),
+      .snp_read_gnt_i   (snp_read_gnt),
+      .busy_o           (lines_busy),
+      .held_o           (lines_held)
   );
 
   amu_req_table #(
@@ -284,6 +308,17 @@ module amu_top
       .evict_i           (evict),
       .evict_ready_o     (evict_ready),
       .wb_ack_o          (wb_ack),
+      .snp_lookup_o      (snp_lookup),
+      .snp_busy_i        (snp_busy),
+      .snp_query_slot_i  (snp_query_slot),
+      .snp_fetch_known_o (snp_fetch_known),
+      .snp_proto_err_i   (snp_proto_err),
+      .snp_pending_i     (snp_pending),
+      .snp_answer_i      (snp_answer),
+      .srsp_credit_o     (srsp_credit),
+      .srsp_flit_free_o  (srsp_flit_free),
+      .snp_read_i        (snp_read),
+      .snp_read_gnt_o    (snp_read_gnt),
       .fill_rd_idx_i     (fill_rd_idx),
       .fill_rd_word_i    (fill_rd_word),
       .fill_rd_data_o    (fill_rd_data),
