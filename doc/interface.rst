@@ -849,14 +849,20 @@ SnpResp if it is clean.
 
 Every monitor key on a released line is woken.
 
-Forward progress is seen at the port as follows. Take the line ops to line L
-that arrived at the request port 2 or more cycles before the snoop arrived at
-the SNP port and had no response when it arrived. If there are any, the
+Forward progress is seen at the port as follows. The unit has taken in, by
+cycle c, as many requests as the request credits it returned since link-up
+rose, up to and including cycle c, less the initial 8 and less the
+CREDIT_RETURN flits it received. These are the oldest requests in arrival
+order. Take the line ops to line L among the requests taken in by the cycle
+after the snoop arrived at the SNP port, that arrived 2 or more cycles before
+the snoop and had no response when it arrived. A request still waiting in the
+ingress queue is not counted, because it is looked up after the snoop and
+fetches the line again. If there are any, the
 oldest of them is performed before the snoop response, so its effect is in
 the snoop data and its old value is from this ownership. Whether a later
 request is performed before the release or after the refetch is free.
 
-The snoop bound is 32 cycles, from the cycle a Snoop is valid on SNP to the
+The snoop bound is 25 cycles, from the cycle a Snoop is valid on SNP to the
 cycle its answer is valid on SRSP, while SRSP holds credits. Each cycle in
 which an SRSP beat waits for a credit adds one cycle to the bound.
 
@@ -1115,8 +1121,9 @@ forced it listed in the protocol model notes:
   otherwise.
 - Lines with a snoop waiting and lines with a fill waiting share the top issue
   priority in round robin, so a stream of fills cannot hold back a release.
-  The worst case this gives at the default sizes is 28 cycles, inside the
-  32-cycle bound above.
+  The models' own estimate of the worst case was 28 cycles. The 25 cycles
+  stated above are derived from the design as built, with at most four snoops
+  in progress.
 - The home accepts a WriteBack or Evict that overtakes our GrantAck, may Retry
   any ReadUnique, and treats a ReadUnique from the current owner as an error.
 - A Grant is taken off GNT only when its GrantAck can be sent.

@@ -116,6 +116,7 @@ module amu_tb
   initial begin
     string name;
     int unsigned seed;
+    int unsigned rule;
     if (!$value$plusargs("TEST=%s", name)) name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     test_name = name;
@@ -131,6 +132,8 @@ module amu_tb
     cfg.wb_ids = WB_IDS;
     cfg.evict_low_water = EVICT_LOW_WATER;
     env = new(cfg);
+    // +PROGRESS_RULE=0 looks past the forward-progress rule while a failure is reduced
+    if ($value$plusargs("PROGRESS_RULE=%d", rule)) env.model.progress_rule = rule != 0;
     tests = new(env);
     $display(
         "INFO test %s seed %0d LINES %0d ENTRIES %0d FETCH_SLOTS %0d WB_IDS %0d FP_EN %0d SYNC_EN %0d",

@@ -72,6 +72,7 @@ class amu_fab_driver;
   endfunction
 
   function void sample (int unsigned cycle, logic credit, logic link_up);
+    model.on_req_credit(cycle, credit, link_up);
     if (link_up && !link_seen) begin
       link_seen = 1'b1;
       first_credit_cycle = 0;

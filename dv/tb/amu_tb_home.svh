@@ -2,9 +2,11 @@
 class amu_home_rx;
   string       name;
   int unsigned entries;
+  int unsigned hold_min;  // 0 takes the common hold time of the home
+  int unsigned hold_max;
   int unsigned owed;
   int          dut_credits;
-  int unsigned free_at     [$];
+  int unsigned free_at                                               [$];
   bit          credit_now;
   logic        credit;
 
@@ -98,6 +100,42 @@ typedef struct {
   amu_wb_kind_e kind;
 } amu_wb_log_t;
 
+// SNOOPS TO US
+typedef enum int {
+  SNP_HELD,     // only while the line is held and acknowledged
+  SNP_ANY,      // in any state the home rules allow
+  SNP_INJECTED  // against the home rules, for protocol error tests
+} amu_snp_mode_e;
+
+typedef struct {
+  line_addr_t    line;
+  int unsigned   cycle;
+  amu_snp_mode_e mode;
+  bit            exact;  // a later send counts as a slip
+} amu_snp_plan_t;
+
+typedef struct {
+  int unsigned     cycle;
+  longint unsigned starved;   // SRSP credit-starved cycles before it
+  amu_home_line_e  state;
+  bit              injected;
+  bit              progress;
+} amu_snp_out_t;
+
+// what a WriteBack or Evict still on its way after our snoop answer must carry
+typedef struct {
+  amu_srsp_kind_e  kind;
+  bit [LINE_W-1:0] data;
+} amu_stale_t;
+
+// COMPETING REQUESTER
+typedef enum int {
+  CR_OFF,
+  CR_WAIT,
+  CR_WANT,
+  CR_HOLD
+} amu_comp_e;
+
 class amu_home_model;
   amu_tb_cfg cfg;
   amu_mem mem;
@@ -119,16 +157,37 @@ class amu_home_model;
   amu_home_fetch_e fetch_state[32];
   line_addr_t fetch_line[32];
   int unsigned retry_cycle[32];
-  int unsigned retry_backoff;
   bit wb_busy[64];
+  bit wb_stale[64];
   line_addr_t wb_line[64];
+  amu_wb_kind_e wb_kind_of[line_addr_t];
+  bit [LINE_W-1:0] wb_data_of[line_addr_t];
   amu_ack_wait_t ack_wait[$];
+
+  // RETRY_BACKOFF as written, with the old value for Retries close to a write
+  int unsigned retry_backoff;
+  int unsigned retry_backoff_old;
+  int unsigned backoff_write_cycle;
 
   // outgoing
   amu_gnt_msg_t gnt_q[$];
   amu_hrsp_msg_t rsp_q[$];
-  line_addr_t snp_q[$];
-  int unsigned snp_sent_cycle[line_addr_t];
+
+  // snoops
+  amu_snp_out_t snp_out[line_addr_t];
+  amu_snp_plan_t snp_plan[$];
+  line_addr_t snp_q[$];  // sent once the line is held and acknowledged
+  int unsigned snoop_on_ack[line_addr_t];  // one snoop this many cycles after the next GrantAck
+  amu_stale_t stale[line_addr_t];
+  line_addr_t unused_base;  // lines no test uses, for snoops of lines never fetched
+  bit unused_valid;
+  longint unsigned srsp_starved;
+
+  // competing requester
+  amu_comp_e comp_state[line_addr_t];
+  int unsigned comp_until[line_addr_t];
+  bit comp_stopping[line_addr_t];
+  bit [LINE_W-1:0] comp_mask;
 
   // injection
   int unsigned error_lines[line_addr_t];
@@ -152,6 +211,21 @@ class amu_home_model;
   int unsigned last_grant_id;
   longint unsigned gnt_credit_wait;  // cycles grants waited past their ready cycle
   int unsigned fetch_outstanding;
+  int unsigned snoop_count;
+  int unsigned snoop_by_state[4];
+  int unsigned snoop_slips;
+  int unsigned snoop_answers[3];
+  int unsigned snoop_worst;  // Snoop to answer, less the cycles without an SRSP credit
+  int unsigned snoop_worst_raw;
+  int unsigned snp_sent_cycle[line_addr_t];
+  amu_home_line_e snp_sent_state[line_addr_t];
+  amu_srsp_kind_e snp_answer[line_addr_t];
+  int unsigned snp_answer_cycle[line_addr_t];
+  int unsigned stale_count;  // WriteBack or Evict dropped after our snoop answer
+  int unsigned wb_during_snoop;  // WriteBack or Evict taken while its snoop was unanswered
+  int unsigned wback_held;  // cycles a ready WbAck waited for a snoop answer
+  int unsigned comp_takes;
+  int unsigned comp_retries;
 
   // pins
   logic gnt_valid;
@@ -169,7 +243,10 @@ class amu_home_model;
     rx_wb = new("home WB", cfg.home_wb_entries);
     rx_srsp = new("home SRSP", cfg.home_srsp_entries);
     retry_backoff = RETRY_BACKOFF_RESET;
+    retry_backoff_old = RETRY_BACKOFF_RESET;
     max_snp_credits = SNP_CREDITS;
+    comp_mask = '0;
+    comp_mask[LINE_W-1-:64] = '1;
     gnt_valid = 1'b0;
     rsp_valid = 1'b0;
     snp_valid = 1'b0;
@@ -186,7 +263,8 @@ class amu_home_model;
     return line_state.exists(line) ? line_state[line] : HL_FREE;
   endfunction
 
-  function int unsigned hold_time();
+  function int unsigned hold_time(amu_home_rx rx);
+    if (rx.hold_min != 0) return urange(rx.hold_min, rx.hold_max);
     return urange(cfg.home_entry_hold_min, cfg.home_entry_hold_max);
   endfunction
 
@@ -195,8 +273,48 @@ class amu_home_model;
   endfunction
 
   function bit busy();
+    bit comp = 1'b0;
+    foreach (comp_state[l]) comp |= comp_state[l] != CR_OFF;
     return gnt_q.size() != 0 || rsp_q.size() != 0 || ack_wait.size() != 0 || snp_q.size() != 0 ||
-        snp_sent_cycle.size() != 0 || fetch_outstanding != 0;
+        snp_plan.size() != 0 || snp_out.size() != 0 || fetch_outstanding != 0 || comp;
+  endfunction
+
+  function string busy_text();
+    string text = $sformatf(
+        "%0d Grants, %0d RSP messages, %0d GrantAcks, %0d fetches, %0d snoops open, %0d planned",
+        gnt_q.size(),
+        rsp_q.size(),
+        ack_wait.size(),
+        fetch_outstanding,
+        snp_out.size(),
+        snp_plan.size() + snp_q.size()
+    );
+    foreach (snp_plan[i])
+    text = {
+      text, $sformatf(", snoop of 0x%011h planned for %0d", snp_plan[i].line, snp_plan[i].cycle)
+    };
+    return text;
+  endfunction
+
+  function bit acked(line_addr_t line);
+    foreach (ack_wait[j]) if (ack_wait[j].line == line) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // RETRY BACKOFF
+  // A Retry sent 4 or more cycles after the APB access cycle of a write uses
+  // the new value, and one closer to it either value. Tests write the
+  // register with no Retry pending, so one older value is enough.
+  function void set_retry_backoff(int unsigned value, int unsigned access_cycle);
+    retry_backoff_old = retry_backoff;
+    retry_backoff = (value == 0) ? 1 : value;
+    backoff_write_cycle = access_cycle;
+  endfunction
+
+  function int unsigned backoff_for(int unsigned retry_cycle);
+    if (retry_cycle >= backoff_write_cycle + 4) return retry_backoff;
+    if (retry_cycle + 4 <= backoff_write_cycle) return retry_backoff_old;
+    return (retry_backoff_old < retry_backoff) ? retry_backoff_old : retry_backoff;
   endfunction
 
   // SCHEDULING
@@ -224,6 +342,26 @@ class amu_home_model;
     snp_q.push_back(line);
   endfunction
 
+  function void snoop_at(line_addr_t line, int unsigned cycle, amu_snp_mode_e mode,
+                         bit exact = 1'b1);
+    snp_plan.push_back('{line, cycle, mode, exact});
+  endfunction
+
+  // The competing requester takes the line whenever we do not hold it, keeps
+  // it a while, writes its own word and gives it back.
+  function void compete(line_addr_t line);
+    comp_state[line] = CR_WANT;
+    comp_stopping[line] = 1'b0;
+  endfunction
+
+  function void stop_competing(line_addr_t line);
+    if (comp_state.exists(line) && comp_state[line] != CR_OFF) comp_stopping[line] = 1'b1;
+  endfunction
+
+  function bit comp_holds(line_addr_t line);
+    return comp_state.exists(line) && comp_state[line] == CR_HOLD;
+  endfunction
+
   // DRIVE
   function void drive(int unsigned cycle);
     gnt_valid = 1'b0;
@@ -233,43 +371,62 @@ class amu_home_model;
     rx_wb.drive(cycle, link_seen);
     rx_srsp.drive(cycle, link_seen);
     if (!link_seen) return;
+    drive_competitor(cycle);
 
-    // grant
-    if (gnt_credits > 0 && gnt_q.size() > 0 && gnt_q[0].ready <= cycle) begin
-      amu_gnt_msg_t msg = gnt_q.pop_front();
-      gnt_credits--;
-      gnt_valid = 1'b1;
-      gnt_flit.id = fetch_id_t'(msg.id);
-      gnt_flit.error = msg.error;
-      gnt_flit.data = (msg.error || msg.injected) ? {8{rand64()}} : mem.get(msg.line);
-      if (msg.injected) begin
-        tb_trace(cycle, $sformatf("home injected Grant id %0d", msg.id));
-        return;
+    // snoop first, so a WbAck ready in the same cycle waits for its answer
+    if (snp_credits > 0) drive_snoop(cycle);
+
+    // grant, never for a line the competing requester holds
+    if (gnt_credits > 0) begin
+      int pick = -1;
+      foreach (gnt_q[i]) begin
+        if (gnt_q[i].ready > cycle) break;
+        if (!gnt_q[i].injected && comp_holds(gnt_q[i].line)) continue;
+        pick = i;
+        break;
       end
-      gnt_credit_wait += cycle - msg.ready;
-      last_grant_id = msg.id;
-      fetch_state[msg.id] = HF_FREE;
-      fetch_outstanding--;
-      line_state[msg.line] = msg.error ? HL_FREE : HL_HELD;
-      line_free_cycle[msg.line] = cycle;
-      ack_wait.push_back('{msg.id, msg.line, cycle});
-      grant_cycle[msg.line] = cycle;
-      grant_count++;
-      tb_trace(cycle, $sformatf(
-               "home Grant%s id %0d line 0x%011h", msg.error ? " with error" : "", msg.id, msg.line
-               ));
-      if (msg.error) begin
-        error_cycle[msg.line] = cycle;
-        grant_error_count++;
-        model.on_grant_error(msg.line, cycle);
+      if (pick >= 0) begin
+        amu_gnt_msg_t msg = gnt_q[pick];
+        gnt_q.delete(pick);
+        gnt_credits--;
+        gnt_valid = 1'b1;
+        gnt_flit.id = fetch_id_t'(msg.id);
+        gnt_flit.error = msg.error;
+        gnt_flit.data = (msg.error || msg.injected) ? {8{rand64()}} : mem.get(msg.line);
+        if (msg.injected) tb_trace(cycle, $sformatf("home injected Grant id %0d", msg.id));
+        else begin
+          gnt_credit_wait += cycle - msg.ready;
+          last_grant_id = msg.id;
+          fetch_state[msg.id] = HF_FREE;
+          fetch_outstanding--;
+          line_state[msg.line] = msg.error ? HL_FREE : HL_HELD;
+          line_free_cycle[msg.line] = cycle;
+          ack_wait.push_back('{msg.id, msg.line, cycle});
+          grant_cycle[msg.line] = cycle;
+          grant_count++;
+          tb_trace(
+              cycle, $sformatf(
+              "home Grant%s id %0d line 0x%011h", msg.error ? " with error" : "", msg.id, msg.line
+              ));
+          if (msg.error) begin
+            error_cycle[msg.line] = cycle;
+            grant_error_count++;
+            model.on_grant_error(msg.line, cycle);
+          end else model.on_grant(msg.line, cycle);
+        end
       end
     end
 
-    // retry and writeback acknowledge
+    // retry and writeback acknowledge, no WbAck while a snoop of the line is unanswered
     if (rsp_credits > 0) begin
       foreach (rsp_q[i]) begin
         if (rsp_q[i].ready > cycle) break;
-        if (rsp_q[i].kind == HRSP_WB_ACK && snp_sent_cycle.exists(rsp_q[i].line)) continue;
+        if (rsp_q[i].kind == HRSP_WB_ACK && !rsp_q[i].injected && snp_out.exists(
+                rsp_q[i].line
+            )) begin
+          wback_held++;
+          continue;
+        end
         rsp_credits--;
         rsp_valid = 1'b1;
         rsp_flit.kind = rsp_q[i].kind;
@@ -297,21 +454,125 @@ class amu_home_model;
         break;
       end
     end
+  endfunction
 
-    // snoop, only for a line held and acknowledged
-    if (snp_credits > 0) begin
-      foreach (snp_q[i]) begin
-        bit acked = 1'b1;
-        foreach (ack_wait[j]) if (ack_wait[j].line == snp_q[i]) acked = 1'b0;
-        if (state_of(snp_q[i]) != HL_HELD || !acked || snp_sent_cycle.exists(snp_q[i])) continue;
-        snp_credits--;
-        snp_valid = 1'b1;
-        snp_flit.line_addr = snp_q[i];
-        snp_sent_cycle[snp_q[i]] = cycle;
-        tb_trace(cycle, $sformatf("home Snoop line 0x%011h", snp_q[i]));
-        snp_q.delete(i);
-        break;
+  // SNOOP SELECTION
+  function bit snoop_allowed(line_addr_t line, amu_snp_mode_e mode);
+    if (snp_out.exists(line)) return 1'b0;
+    if (mode == SNP_INJECTED) return 1'b1;
+    if (!acked(line)) return 1'b0;
+    if (mode == SNP_HELD) return state_of(line) == HL_HELD;
+    return state_of(line) != HL_FETCH;
+  endfunction
+
+  function void send_snoop(int unsigned cycle, line_addr_t line, bit injected);
+    amu_home_line_e state = state_of(line);
+    snp_credits--;
+    snp_valid = 1'b1;
+    snp_flit.line_addr = line;
+    snp_out[line] = '{cycle, srsp_starved, state, injected, state == HL_HELD && !injected};
+    snp_sent_cycle[line] = cycle;
+    snp_sent_state[line] = state;
+    model.on_snoop_sent(line);
+    snoop_count++;
+    snoop_by_state[state]++;
+    tb_trace(cycle, $sformatf(
+             "home Snoop line 0x%011h (home state %s%s)",
+             line,
+             state.name(),
+             injected ? ", injected" : ""
+             ));
+  endfunction
+
+  function void drive_snoop(int unsigned cycle);
+    // a loose plan for a line given back meanwhile is dropped
+    for (int i = snp_plan.size() - 1; i >= 0; i--)
+    if (!snp_plan[i].exact && snp_plan[i].cycle <= cycle && snp_plan[i].mode == SNP_HELD &&
+          state_of(
+            snp_plan[i].line
+        ) != HL_HELD)
+      snp_plan.delete(i);
+    foreach (snp_plan[i]) begin
+      if (snp_plan[i].cycle > cycle || !snoop_allowed(snp_plan[i].line, snp_plan[i].mode)) continue;
+      if (snp_plan[i].cycle < cycle && snp_plan[i].exact) snoop_slips++;
+      send_snoop(cycle, snp_plan[i].line, snp_plan[i].mode == SNP_INJECTED);
+      snp_plan.delete(i);
+      return;
+    end
+    foreach (snp_q[i]) begin
+      if (!snoop_allowed(snp_q[i], SNP_HELD)) continue;
+      send_snoop(cycle, snp_q[i], 1'b0);
+      snp_q.delete(i);
+      return;
+    end
+    foreach (comp_state[l]) begin
+      if (comp_state[l] == CR_WANT && snoop_allowed(l, SNP_HELD)) begin
+        send_snoop(cycle, l, 1'b0);
+        return;
       end
+    end
+    if (cfg.snoop_permille != 0 && $urandom_range(999) < cfg.snoop_permille) random_snoop(cycle);
+  endfunction
+
+  // Lines that are not held are picked only when no stale giveback can
+  // still follow, so an answer with data always belongs to a known state.
+  function void random_snoop(int unsigned cycle);
+    line_addr_t candidates[$];
+    int unsigned kind = $urandom_range(99);
+    if (kind < cfg.snoop_free_percent) begin
+      if (unused_valid && chance(50)) begin
+        line_addr_t line = unused_base + $urandom_range(4095);
+        if (snoop_allowed(line, SNP_ANY)) send_snoop(cycle, line, 1'b0);
+        return;
+      end
+      foreach (line_state[l])
+      if (line_state[l] == HL_FREE && !stale.exists(l) && snoop_allowed(l, SNP_ANY))
+        candidates.push_back(l);
+    end else if (kind < cfg.snoop_free_percent + cfg.snoop_wb_percent) begin
+      foreach (line_state[l])
+      if (line_state[l] == HL_WB && !wb_stale_line(l) && snoop_allowed(l, SNP_ANY))
+        candidates.push_back(l);
+    end else begin
+      bit idle_only = chance(cfg.snoop_idle_percent);
+      foreach (line_state[l]) begin
+        if (line_state[l] != HL_HELD || !snoop_allowed(l, SNP_HELD)) continue;
+        if (idle_only && model.lines.exists(l) && model.lines[l].pending.size() != 0) continue;
+        candidates.push_back(l);
+      end
+    end
+    if (candidates.size() == 0) return;
+    send_snoop(cycle, candidates[$urandom_range(candidates.size()-1)], 1'b0);
+  endfunction
+
+  function bit wb_stale_line(line_addr_t line);
+    for (int i = 0; i < 64; i++) if (wb_busy[i] && wb_stale[i] && wb_line[i] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // COMPETING REQUESTER
+  function void drive_competitor(int unsigned cycle);
+    foreach (comp_state[l]) begin
+      case (comp_state[l])
+        CR_WAIT: if (cycle >= comp_until[l]) comp_state[l] = comp_stopping[l] ? CR_OFF : CR_WANT;
+        CR_WANT:
+        if (state_of(l) == HL_FREE && !snp_out.exists(l)) begin
+          comp_state[l] = CR_HOLD;
+          comp_until[l] = cycle + urange(cfg.comp_hold_min, cfg.comp_hold_max);
+          comp_takes++;
+          tb_trace(cycle, $sformatf("competing requester takes line 0x%011h", l));
+        end
+        CR_HOLD:
+        if (cycle >= comp_until[l]) begin
+          bit [LINE_W-1:0] data = mem.get(l);
+          data = (data & ~comp_mask) | ({8{rand64()}} & comp_mask);
+          mem.set(l, data);
+          model.on_foreign_write(l, data, comp_mask);
+          comp_state[l] = CR_WAIT;
+          comp_until[l] = cycle + urange(cfg.comp_gap_min, cfg.comp_gap_max);
+          tb_trace(cycle, $sformatf("competing requester gives back line 0x%011h", l));
+        end
+        default: ;
+      endcase
     end
   endfunction
 
@@ -320,23 +581,45 @@ class amu_home_model;
                         logic wb_valid, amu_home_wb_flit_t wb, logic srsp_valid,
                         amu_home_srsp_flit_t srsp, logic gnt_credit, logic rsp_credit,
                         logic snp_credit);
+    if (link_seen && rx_srsp.dut_credits <= 0) srsp_starved++;
+
+    // The two channels have no order within a cycle, so a refetch must come
+    // after the snoop answer that releases the line, never with it.
+    if (req_valid && srsp_valid && srsp.kind != SRSP_GRANT_ACK && srsp.line_addr == req.line_addr &&
+        state_of(
+            req.line_addr
+        ) == HL_HELD)
+      violation($sformatf(
+                "ReadUnique for line 0x%011h in the cycle of its snoop answer", req.line_addr),
+                cycle);
     if (req_valid) receive_req(cycle, req);
     if (wb_valid) receive_wb(cycle, wb);
     if (srsp_valid) receive_srsp(cycle, srsp);
-    foreach (snp_sent_cycle[l])
-    if (cycle - snp_sent_cycle[l] > cfg.snoop_bound)
-      violation($sformatf("snoop of line 0x%011h unanswered after %0d cycles", l, cfg.snoop_bound),
-                cycle);
+
+    // snoop bound, one more cycle for each cycle without an SRSP credit
+    foreach (snp_out[l]) begin
+      longint unsigned limit = cfg.snoop_bound + (srsp_starved - snp_out[l].starved);
+      if (cycle - snp_out[l].cycle > limit)
+        violation($sformatf(
+                  "snoop of line 0x%011h sent in cycle %0d unanswered after %0d cycles (%0d without an SRSP credit)",
+                  l,
+                  snp_out[l].cycle,
+                  cycle - snp_out[l].cycle,
+                  srsp_starved - snp_out[l].starved
+                  ), cycle);
+    end
     rx_req.post_sample();
     rx_wb.post_sample();
     rx_srsp.post_sample();
 
     if ((gnt_credit || rsp_credit || snp_credit) && (!link_up || !link_seen))
       violation("credit returned before the cycle after link-up rose", cycle);
-    if (gnt_credit && ++gnt_credits > GNT_CREDITS) violation("GNT credits above 4", cycle);
-    if (rsp_credit && ++rsp_credits > HRSP_CREDITS) violation("RSP credits above 4", cycle);
+    if (gnt_credit && ++gnt_credits > GNT_CREDITS)
+      violation($sformatf("GNT credits above %0d", GNT_CREDITS), cycle);
+    if (rsp_credit && ++rsp_credits > HRSP_CREDITS)
+      violation($sformatf("RSP credits above %0d", HRSP_CREDITS), cycle);
     if (snp_credit && ++snp_credits > int'(max_snp_credits))
-      violation("SNP credits above 4", cycle);
+      violation($sformatf("SNP credits above %0d", max_snp_credits), cycle);
 
     if (link_up && !link_seen) begin
       link_seen = 1'b1;
@@ -348,7 +631,8 @@ class amu_home_model;
   endfunction
 
   // LINK DOWN
-  // Every transaction with us is cancelled and our ownership dropped.
+  // Every transaction with us is cancelled, our ownership is dropped and
+  // pending snoops end as misses.
   function void link_fall();
     link_seen = 1'b0;
     rx_req.link_fall();
@@ -360,13 +644,21 @@ class amu_home_model;
     gnt_q.delete();
     rsp_q.delete();
     snp_q.delete();
-    snp_sent_cycle.delete();
+    snp_plan.delete();
+    foreach (snp_out[l]) model.on_snoop_answered(l);
+    snp_out.delete();
+    snoop_on_ack.delete();
+    stale.delete();
     ack_wait.delete();
     line_state.delete();
     line_free_cycle.delete();
     foreach (fetch_state[i]) fetch_state[i] = HF_FREE;
     foreach (wb_busy[i]) wb_busy[i] = 1'b0;
+    foreach (wb_stale[i]) wb_stale[i] = 1'b0;
     fetch_outstanding = 0;
+    retry_backoff = RETRY_BACKOFF_RESET;
+    retry_backoff_old = RETRY_BACKOFF_RESET;
+    backoff_write_cycle = 0;
   endfunction
 
   // READ UNIQUE
@@ -374,7 +666,7 @@ class amu_home_model;
     int unsigned id = req.id;
     line_addr_t line = req.line_addr;
     bit resend = 1'b0;
-    rx_req.receive(cycle, hold_time());
+    rx_req.receive(cycle, hold_time(rx_req));
     ru_count++;
     tb_trace(cycle, $sformatf("home ReadUnique id %0d line 0x%011h", id, line));
     if (id >= cfg.fetch_slots) violation($sformatf("ReadUnique id %0d out of range", id), cycle);
@@ -387,12 +679,14 @@ class amu_home_model;
                     line,
                     fetch_line[id]
                     ), cycle);
-        if (cycle < retry_cycle[id] + retry_backoff)
+        if (cycle < retry_cycle[id] + backoff_for(retry_cycle[id]))
           violation($sformatf(
                     "ReadUnique id %0d resent %0d cycles after Retry, backoff %0d",
                     id,
                     cycle - retry_cycle[id],
-                    retry_backoff
+                    backoff_for(
+                        retry_cycle[id]
+                    )
                     ), cycle);
         resend = 1'b1;
         resend_count++;
@@ -414,14 +708,24 @@ class amu_home_model;
       if (line_free_cycle.exists(line) && line_free_cycle[line] == cycle)
         violation($sformatf("ReadUnique for line 0x%011h in the cycle it was released", line),
                   cycle);
+      stale.delete(line);
       fetch_outstanding++;
       if (fetch_outstanding > max_fetch_outstanding) max_fetch_outstanding = fetch_outstanding;
     end
     line_state[line] = HL_FETCH;
     fetch_line[id]   = line;
     ru_cycle[line]   = cycle;
-    if ((retry_lines.exists(line) && retry_lines[line] > 0) || chance(cfg.retry_percent)) begin
+    if ((retry_lines.exists(
+            line
+        ) && retry_lines[line] > 0) || chance(
+            cfg.retry_percent
+        ) || (comp_holds(
+            line
+        ) && chance(
+            cfg.comp_retry_percent
+        ))) begin
       if (retry_lines.exists(line) && retry_lines[line] > 0) retry_lines[line]--;
+      if (comp_holds(line)) comp_retries++;
       fetch_state[id] = HF_WAIT_RETRY;
       push_rsp('{cycle + cfg.retry_latency, HRSP_RETRY, id, line, 1'b0});
     end else begin
@@ -441,34 +745,67 @@ class amu_home_model;
   endfunction
 
   // WRITEBACK AND EVICT
+  // One that follows our snoop answer for the line is stale: it is dropped
+  // and still acknowledged.
   function void receive_wb(int unsigned cycle, amu_home_wb_flit_t wb);
     int unsigned id = wb.id;
     line_addr_t line = wb.line_addr;
     string what = (wb.kind == WB_WRITEBACK) ? "WriteBack" : "Evict";
-    rx_wb.receive(cycle, hold_time());
+    bit is_stale = 1'b0;
+    rx_wb.receive(cycle, hold_time(rx_wb));
     tb_trace(cycle, $sformatf("home %s id %0d line 0x%011h", what, id, line));
     if (id >= cfg.wb_ids) violation($sformatf("%s id %0d out of range", what, id), cycle);
     if (wb_busy[id]) violation($sformatf("%s reuses writeback id %0d", what, id), cycle);
-    if (state_of(line) != HL_HELD)
-      violation($sformatf("%s for line 0x%011h that we do not hold", what, line), cycle);
-    if (wb.kind == WB_WRITEBACK) begin
-      mem.set(line, wb.data);
-      writeback_count++;
-    end else evict_count++;
+    if (state_of(line) == HL_HELD) begin
+      if (wb.kind == WB_WRITEBACK) mem.set(line, wb.data);
+      model.on_release(line, cycle, mem.get(line), what);
+      if (snp_out.exists(line)) wb_during_snoop++;
+    end else if (state_of(line) == HL_FREE && stale.exists(line)) begin
+      amu_srsp_kind_e answer = stale[line].kind;
+      if ((wb.kind == WB_WRITEBACK) != (answer == SRSP_SNP_RESP_DATA))
+        violation($sformatf(
+                  "%s of line 0x%011h after our snoop answer %s",
+                  what,
+                  line,
+                  answer == SRSP_SNP_RESP_DATA ? "SnpRespData" : "SnpResp"
+                  ), cycle);
+      if (wb.kind == WB_WRITEBACK && wb.data != stale[line].data)
+        violation($sformatf(
+                  "stale WriteBack of line 0x%011h differs from the SnpRespData before it (word %0d)",
+                  line,
+                  model.first_diff(
+                      wb.data, stale[line].data
+                  )
+                  ), cycle);
+      stale.delete(line);
+      model.on_stale_giveback(line);
+      stale_count++;
+      is_stale = 1'b1;
+      tb_trace(cycle, $sformatf("home drops stale %s of line 0x%011h", what, line));
+    end else violation($sformatf("%s for line 0x%011h that we do not hold", what, line), cycle);
+    if (wb.kind == WB_WRITEBACK) writeback_count++;
+    else evict_count++;
     wb_log[line].push_back('{cycle, wb.kind});
-    model.on_release(line, cycle, mem.get(line), what);
     line_state[line] = HL_WB;
     wb_busy[id] = 1'b1;
+    wb_stale[id] = is_stale;
     wb_line[id] = line;
+    wb_kind_of[line] = wb.kind;
+    wb_data_of[line] = (wb.kind == WB_WRITEBACK) ? wb.data : mem.get(line);
+    if (!is_stale && cfg.snoop_on_wb_percent != 0 && chance(cfg.snoop_on_wb_percent))
+      snoop_at(line, cycle + 1, SNP_ANY, 1'b0);
     push_rsp('{cycle + urange(cfg.wback_latency_min, cfg.wback_latency_max), HRSP_WB_ACK, id, line,
              1'b0});
   endfunction
 
-  // GRANT ACK AND SNOOP RESPONSES
+  // GRANT ACK AND SNOOP ANSWERS
   function void receive_srsp(int unsigned cycle, amu_home_srsp_flit_t srsp);
     line_addr_t line = srsp.line_addr;
-    rx_srsp.receive(cycle, hold_time());
+    rx_srsp.receive(cycle, hold_time(rx_srsp));
     tb_trace(cycle, $sformatf("home SRSP kind %0d id %0d line 0x%011h", srsp.kind, srsp.id, line));
+    if (srsp.kind != SRSP_SNP_RESP_DATA && srsp.data != '0)
+      violation($sformatf("SRSP kind %0d for line 0x%011h with nonzero data", srsp.kind, line),
+                cycle);
     case (srsp.kind)
       SRSP_GRANT_ACK: begin
         int found = -1;
@@ -479,24 +816,77 @@ class amu_home_model;
                     cycle);
         ack_wait.delete(found);
         ack_count++;
+        if (snoop_on_ack.exists(line)) begin
+          snoop_at(line, cycle + 1 + snoop_on_ack[line], SNP_HELD);
+          snoop_on_ack.delete(line);
+        end else if (cfg.snoop_on_ack_permille != 0 && $urandom_range(
+                999
+            ) < cfg.snoop_on_ack_permille)
+          snoop_at(line, cycle + 1 + $urandom_range(3), SNP_HELD, 1'b0);
       end
-      SRSP_SNP_RESP, SRSP_SNP_RESP_DATA: begin
-        bit data = srsp.kind == SRSP_SNP_RESP_DATA;
-        if (!snp_sent_cycle.exists(line))
-          violation($sformatf("snoop response for line 0x%011h never snooped", line), cycle);
-        snp_sent_cycle.delete(line);
-        if (state_of(line) == HL_HELD) begin
-          if (data) mem.set(line, srsp.data);
-          model.on_release(line, cycle, mem.get(line), data ? "SnpRespData" : "SnpResp");
-          line_state[line] = HL_FREE;
-          line_free_cycle[line] = cycle;
-        end else if (data && state_of(line) == HL_WB) begin
-          // the snoop data is newer than the WriteBack already taken for this line
-          mem.set(line, srsp.data);
-          model.on_release(line, cycle, srsp.data, "SnpRespData");
-        end
-      end
+      SRSP_SNP_RESP, SRSP_SNP_RESP_DATA: receive_snoop_answer(cycle, srsp);
       default: violation($sformatf("SRSP kind %0d", srsp.kind), cycle);
+    endcase
+  endfunction
+
+  function void receive_snoop_answer(int unsigned cycle, amu_home_srsp_flit_t srsp);
+    line_addr_t line = srsp.line_addr;
+    bit data = srsp.kind == SRSP_SNP_RESP_DATA;
+    string what = data ? "SnpRespData" : "SnpResp";
+    amu_snp_out_t snp;
+    int unsigned latency;
+    int unsigned waited;
+    if (!snp_out.exists(line))
+      violation($sformatf("%s for line 0x%011h never snooped", what, line), cycle);
+    snp = snp_out[line];
+    snp_out.delete(line);
+    model.on_snoop_answered(line);
+    if (srsp.id != 0) violation($sformatf("%s with id %0d", what, srsp.id), cycle);
+    latency = cycle - snp.cycle;
+    waited  = int'(srsp_starved - snp.starved);
+    if (latency > snoop_worst_raw) snoop_worst_raw = latency;
+    if (latency > waited && latency - waited > snoop_worst) snoop_worst = latency - waited;
+    snoop_answers[srsp.kind]++;
+    snp_answer[line] = srsp.kind;
+    snp_answer_cycle[line] = cycle;
+    case (state_of(
+        line
+    ))
+      HL_HELD: begin
+        if (data) mem.set(line, srsp.data);
+        model.on_release(line, cycle, mem.get(line), what, snp.cycle, snp.progress);
+        line_state[line] = HL_FREE;
+        line_free_cycle[line] = cycle;
+        stale[line] = '{srsp.kind, mem.get(line)};
+      end
+      HL_WB: begin
+        // our WriteBack or Evict came first, so the answer repeats it
+        if (data != (wb_kind_of[line] == WB_WRITEBACK))
+          violation($sformatf(
+                    "%s for line 0x%011h being given back with %s",
+                    what,
+                    line,
+                    wb_kind_of[line] == WB_WRITEBACK ? "WriteBack" : "Evict"
+                    ), cycle);
+        if (data && srsp.data != wb_data_of[line])
+          violation($sformatf(
+                    "SnpRespData of line 0x%011h differs from its WriteBack (word %0d)",
+                    line,
+                    model.first_diff(
+                        srsp.data, wb_data_of[line]
+                    )
+                    ), cycle);
+      end
+      HL_FETCH: begin
+        if (data)
+          violation($sformatf("SnpRespData for line 0x%011h that we are fetching", line), cycle);
+      end
+      default: begin
+        if (data && !(stale.exists(
+                line
+            ) && stale[line].kind == SRSP_SNP_RESP_DATA && stale[line].data == srsp.data))
+          violation($sformatf("SnpRespData for line 0x%011h that we do not hold", line), cycle);
+      end
     endcase
   endfunction
 
@@ -505,5 +895,8 @@ class amu_home_model;
       violation($sformatf(
                 "Grant id %0d for line 0x%011h never acknowledged", ack_wait[0].id, ack_wait[0].line
                 ), cycle);
+    if (snoop_slips != 0)
+      violation($sformatf("%0d planned snoops could not be sent in their cycle", snoop_slips),
+                cycle);
   endfunction
 endclass

@@ -3,9 +3,11 @@ class amu_op;
   int unsigned          seq;
   amu_req_flit_t        flit;
   int unsigned          not_before;
-  bit                   auto_txn    = 1'b1;
+  bit                   auto_txn                                        = 1'b1;
 
   int unsigned          arrival;
+  int unsigned          ahead;  // requests outstanding when it arrived
+  int unsigned          link_index;  // requests before it since link-up
   bit                   sent;
   amu_status_e          dec_status;
   bit                   line_op;
@@ -79,12 +81,21 @@ typedef struct {
   int unsigned rsp_cycle;
   bit [LINE_W-1:0] value;
   bit wrote;
+  bit performed;
+  bit answered;
+  bit carried;  // may belong to the ownership before the last release
+  int unsigned ahead;
+  logic [3:0] op;
+  int unsigned link_index;
 } amu_hist_t;
 
 typedef struct {
   int unsigned cycle;
   bit [LINE_W-1:0] data;
   string what;
+  int unsigned snoop_cycle;  // cycle the Snoop was valid, for snoop answers
+  bit progress;  // the forward-progress rule applies to this answer
+  bit waived;  // the line was being given back when the snoop found it
 } amu_release_t;
 
 typedef struct {
@@ -93,31 +104,39 @@ typedef struct {
 } amu_err_window_t;
 
 class amu_line_rec;
-  line_addr_t                   line;
-  bit              [LINE_W-1:0] value;  // after every resolved op
-  amu_op                        pending                                                        [$];
-  amu_hist_t                    hist                                                           [$];
-  bit              [LINE_W-1:0] hist_base;
-  amu_release_t                 releases                                                       [$];
-  amu_err_window_t              err_windows                                                    [$];
-  int unsigned                  window_start;
-  bit                           written;  // a write since the last release, older than hist
-  bit                           maybe_written;  // a write that may fall after the last release
+  line_addr_t line;
+  bit [LINE_W-1:0] value;  // after every resolved op
+  amu_op pending[$];
+  amu_hist_t hist[$];
+  bit [LINE_W-1:0] hist_base;
+  amu_release_t releases[$];
+  amu_err_window_t err_windows[$];
+  int unsigned grants[$];
+  int unsigned window_start;
+  bit written;  // a write since the last release, older than hist
+  bit maybe_written;  // a write that may fall before the last release
+  int unsigned snoops_open;  // ops keep their history while a snoop may need it
+  bit [LINE_W-1:0] foreign_mask;  // bytes the competing requester writes
+  bit foreign_active;
 endclass
 
 // REFERENCE MODEL AND SCOREBOARD
 class amu_ref_model;
-  amu_tb_cfg   cfg;
-  amu_mem      mem;
-  amu_line_rec lines          [line_addr_t];
-  amu_op       outstanding[bit               [15:0]];
-  int unsigned reserved[bit                  [15:0]];  // keys of CREDIT_RETURN flits, until cycle
+  amu_tb_cfg cfg;
+  amu_mem mem;
+  amu_line_rec lines[line_addr_t];
+  amu_op outstanding[bit [15:0]];
+  int unsigned reserved[bit [15:0]];  // keys of CREDIT_RETURN flits, until cycle
   int unsigned seq;
   int unsigned sent;
   int unsigned answered;
   int unsigned last_progress;
-  int unsigned status_count   [         16];
+  int unsigned status_count[16];
   int unsigned wb_checks;
+  int unsigned progress_checks;  // snoop answers that had to carry a waiting op
+  int unsigned progress_waived;
+  int unsigned snoop_checks;
+  bit progress_rule = 1'b1;
 
   function new(amu_tb_cfg cfg, amu_mem mem);
     this.cfg = cfg;
@@ -209,6 +228,8 @@ class amu_ref_model;
       tb_fail($sformatf("testbench reused src %0d txn %0d", op.flit.src, op.flit.txn));
     op.seq = seq++;
     op.arrival = cycle;
+    op.ahead = outstanding.size();
+    op.link_index = link_requests++;
     op.sent = 1'b1;
     decode(op);
     outstanding[key] = op;
@@ -216,8 +237,18 @@ class amu_ref_model;
     last_progress = cycle;
     if (op.line_op) begin
       amu_line_rec rec = line_rec(line_of(op.flit.addr));
+      if (rec.foreign_active && (op_bytes(op) & rec.foreign_mask) != 0)
+        tb_fail($sformatf("testbench sent %s to bytes the competing requester writes", op.describe()
+                ));
       rec.pending.push_back(op);
     end
+  endfunction
+
+  function bit [LINE_W-1:0] op_bytes(amu_op op);
+    bit [LINE_W-1:0] mask = '0;
+    int unsigned offset = op.flit.addr[LINE_OFFSET_W-1:0];
+    for (int b = 0; b < size_bytes(op.flit.size); b++) mask[8*(offset+b)+:8] = 8'hFF;
+    return mask;
   endfunction
 
   function bit key_busy(bit [15:0] key, int unsigned cycle);
@@ -229,7 +260,34 @@ class amu_ref_model;
     return 1'b0;
   endfunction
 
+  // REQUESTS TAKEN FROM THE PORT
+  // Request credits that came back since link-up, less the initial ones and
+  // those of CREDIT_RETURN flits, count the requests the unit has taken in.
+  int unsigned link_requests;
+  int unsigned link_credit_returns;
+  int unsigned link_credits;
+  bit          link_was_up;
+  int unsigned taken_at[int unsigned];
+
+  function void on_req_credit(int unsigned cycle, logic credit, logic link_up);
+    int taken;
+    if (link_up && !link_was_up) begin
+      link_requests = 0;
+      link_credit_returns = 0;
+      link_credits = 0;
+    end
+    link_was_up = link_up;
+    if (credit) link_credits++;
+    taken = int'(link_credits) - int'(REQ_CREDITS) - int'(link_credit_returns);
+    taken_at[cycle] = (taken > 0) ? taken : 0;
+  endfunction
+
+  function int unsigned taken_by(int unsigned cycle);
+    return taken_at.exists(cycle) ? taken_at[cycle] : 0;
+  endfunction
+
   function void on_credit_return(amu_req_flit_t flit, int unsigned cycle);
+    link_credit_returns++;
     reserved[{flit.src, flit.txn}] = cycle + 400;
   endfunction
 
@@ -354,21 +412,58 @@ class amu_ref_model;
                   ));
       end
       rec.hist.push_back('{op.arrival, op.have_rsp ? op.rsp_cycle : 32'hFFFF_FFFF, rec.value,
-                         op.performed && op.exp_status == ST_OK});
+                         op.performed && op.exp_status == ST_OK, op.performed, op.have_rsp, 1'b0,
+                         op.ahead, op.flit.opcode, op.link_index});
     end
     check_releases(rec);
   endfunction
 
   // RELEASES
-  // A line given back in cycle c must carry the state after a prefix of its
-  // ops in arrival order: every op answered by c and at most every op that
-  // arrived before c.
-  function void on_release(line_addr_t line, int unsigned cycle, bit [LINE_W-1:0] data,
-                           string what);
+  // A line given back in cycle c carries the state after a prefix of its ops
+  // in arrival order. The prefix holds every op answered by c or before the
+  // line was granted again, and no op that arrived at c or later. A snoop
+  // answer also holds the oldest op that was waiting 2 cycles before the
+  // snoop, unless the snoop found the line being given back.
+  function void on_release(line_addr_t line, int unsigned cycle, bit [LINE_W-1:0] data, string what,
+                           int unsigned snoop_cycle = 0, bit progress = 1'b0);
     amu_line_rec rec = line_rec(line);
-    rec.releases.push_back('{cycle, data, what});
+    if (((data ^ rec.value) & rec.foreign_mask) != 0)
+      tb_fail($sformatf(
+              "%s of line 0x%011h in cycle %0d changed bytes written by the competing requester",
+              what,
+              line,
+              cycle
+              ));
+    rec.releases.push_back('{cycle, data, what, snoop_cycle, progress, 1'b0});
     rec.window_start = cycle;
     check_releases(rec);
+  endfunction
+
+  // A stale WriteBack or Evict that follows a snoop answer shows that the
+  // snoop found the line being given back, so no op had to wait for it.
+  function void on_stale_giveback(line_addr_t line);
+    amu_line_rec rec = line_rec(line);
+    for (int i = rec.releases.size() - 1; i >= 0; i--) begin
+      if (rec.releases[i].snoop_cycle != 0) begin
+        rec.releases[i].waived = 1'b1;
+        return;
+      end
+    end
+  endfunction
+
+  function void on_snoop_sent(line_addr_t line);
+    amu_line_rec rec = line_rec(line);
+    rec.snoops_open++;
+  endfunction
+
+  function void on_snoop_answered(line_addr_t line);
+    amu_line_rec rec = line_rec(line);
+    if (rec.snoops_open > 0) rec.snoops_open--;
+  endfunction
+
+  function void on_grant(line_addr_t line, int unsigned cycle);
+    amu_line_rec rec = line_rec(line);
+    rec.grants.push_back(cycle);
   endfunction
 
   function void on_grant_error(line_addr_t line, int unsigned cycle);
@@ -377,73 +472,191 @@ class amu_ref_model;
     rec.window_start = cycle + 1;
   endfunction
 
+  // COMPETING REQUESTER
+  // Its writes land between our ownerships and only on bytes our ops leave
+  // alone, so every state the model keeps takes them at once.
+  function void on_foreign_write(line_addr_t line, bit [LINE_W-1:0] data, bit [LINE_W-1:0] mask);
+    amu_line_rec rec = line_rec(line);
+    rec.foreign_mask |= mask;
+    rec.foreign_active = 1'b1;
+    rec.value = (rec.value & ~mask) | (data & mask);
+    rec.hist_base = (rec.hist_base & ~mask) | (data & mask);
+    foreach (rec.hist[i]) rec.hist[i].value = (rec.hist[i].value & ~mask) | (data & mask);
+  endfunction
+
+  function void end_foreign(line_addr_t line);
+    amu_line_rec rec = line_rec(line);
+    rec.foreign_active = 1'b0;
+    if (rec.releases.size() == 0) rec.foreign_mask = '0;
+  endfunction
+
+  function bit [LINE_W-1:0] state_at(amu_line_rec rec, int k);
+    return (k == 0) ? rec.hist_base : rec.hist[k-1].value;
+  endfunction
+
+  // The prefix is found from the data. Where ops left the data unchanged
+  // several prefixes fit, so the shortest is taken and the ops up to the
+  // longest are carried as belonging to either ownership.
   function void check_releases(amu_line_rec rec);
     while (rec.releases.size() > 0) begin
       amu_release_t rel = rec.releases[0];
       bit dirty_kind = rel.what inside {"WriteBack", "SnpRespData"};
-      bit surely_dirty = rec.written;
-      bit maybe_dirty;
-      int last_answered = -1;
+      int unsigned next_grant = 32'hFFFF_FFFF;
       int arrived = 0;
+      int lo = 0;
+      int progress_op = -1;
+      int lo_before_progress = -1;
       int match = -1;
+      int last_fit = -1;
+      bit data_seen = 1'b0;
+      bit surely_dirty = rec.written;
+      bit maybe_dirty = rec.written | rec.maybe_written;
       if (rec.pending.size() > 0 && rec.pending[0].arrival < rel.cycle) return;
+      foreach (rec.grants[i]) begin
+        if (rec.grants[i] > rel.cycle) begin
+          next_grant = rec.grants[i];
+          break;
+        end
+      end
+
+      // every op answered by the release or before the line came back is in it
       foreach (rec.hist[i]) begin
         if (rec.hist[i].arrival < rel.cycle) arrived = i + 1;
-        if (rec.hist[i].rsp_cycle <= rel.cycle) last_answered = i;
+        if (rec.hist[i].arrival < rel.cycle && rec.hist[i].performed && rec.hist[i].answered &&
+            (rec.hist[i].rsp_cycle <= rel.cycle || rec.hist[i].rsp_cycle <= next_grant))
+          lo = i + 1;
       end
 
-      // a dirty release takes the longest prefix that matches, a clean one the shortest
-      for (int j = last_answered + 1; j <= arrived && match < 0; j++) begin
-        int k = dirty_kind ? arrived + last_answered + 1 - j : j;
-        if ((k == 0 ? rec.hist_base : rec.hist[k-1].value) == rel.data) match = k;
+      // forward progress
+      if (rel.progress && progress_rule) begin
+        foreach (rec.hist[i]) begin
+          // Only a request the unit had taken from the port by the cycle after
+          // the snoop counts, as its request credit shows.
+          if (i < arrived && rec.hist[i].performed && rec.hist[i].arrival + 2 <= rel.snoop_cycle &&
+              rec.hist[i].rsp_cycle >= rel.snoop_cycle &&
+              rec.hist[i].link_index < taken_by(rel.snoop_cycle + 1)) begin
+            progress_op = i;
+            break;
+          end
+        end
+        if (progress_op >= 0 && rel.waived) progress_waived++;
+        else if (progress_op >= 0) begin
+          progress_checks++;
+          if (progress_op + 1 > lo) begin
+            lo_before_progress = lo;
+            lo = progress_op + 1;
+          end
+        end
+      end
+
+      // a dirty answer needs a write in a fitting prefix, a clean one a fitting prefix without one
+      for (int k = 0; k <= arrived; k++) begin
+        if (k >= lo && ((state_at(rec, k) ^ rel.data) & ~rec.foreign_mask) == 0) begin
+          data_seen = 1'b1;
+          last_fit  = k;
+          if (match < 0 && (dirty_kind ? maybe_dirty : !surely_dirty)) match = k;
+        end
+        if (k < arrived && rec.hist[k].wrote) begin
+          maybe_dirty = 1'b1;
+          if (!rec.hist[k].carried) surely_dirty = 1'b1;
+        end
       end
       if (match < 0) begin
-        bit [LINE_W-1:0] expect_value = (arrived == 0) ? rec.hist_base : rec.hist[arrived-1].value;
-        int word = first_diff(rel.data, expect_value);
-        tb_fail($sformatf(
-                "%s of line 0x%011h in cycle %0d: word %0d is 0x%016h, expected 0x%016h after %0d ops",
-                rel.what,
-                rec.line,
-                rel.cycle,
-                word,
-                rel.data[64*word+:64],
-                expect_value[64*word+:64],
-                arrived
-                ));
-      end
-
-      // a write answered by the release is in it, a later one may be
-      for (int k = 0; k <= last_answered; k++) surely_dirty |= rec.hist[k].wrote;
-      maybe_dirty = surely_dirty | rec.maybe_written;
-      rec.maybe_written = 1'b0;
-      for (int k = last_answered + 1; k < arrived; k++) begin
-        maybe_dirty |= rec.hist[k].wrote;
-        rec.maybe_written |= rec.hist[k].wrote;
-      end
-      if (dirty_kind && !maybe_dirty)
-        tb_fail($sformatf(
-                "%s of line 0x%011h in cycle %0d with no write since it was fetched",
-                rel.what,
-                rec.line,
-                rel.cycle
-                ));
-      if (!dirty_kind && surely_dirty)
+        bit [LINE_W-1:0] expect_value = state_at(rec, arrived);
+        int word = first_diff(rel.data & ~rec.foreign_mask, expect_value & ~rec.foreign_mask);
+        dump_history(rec, rel, word);
+        if (progress_op >= 0 && !rel.waived)
+          $display(
+              "INFO %s of line 0x%011h: op arrived in cycle %0d (%0d requests ahead of it) waited at the snoop in cycle %0d and must be in it",
+              rel.what,
+              rec.line,
+              rec.hist[progress_op].arrival,
+              rec.hist[progress_op].ahead,
+              rel.snoop_cycle
+          );
+        if (!data_seen && lo_before_progress >= 0) begin
+          for (int k = lo_before_progress; k < lo; k++)
+          if (((state_at(rec, k) ^ rel.data) & ~rec.foreign_mask) == 0)
+            tb_fail($sformatf(
+                    "%s of line 0x%011h in cycle %0d leaves out %s, which arrived in cycle %0d and had no response when the snoop arrived in cycle %0d",
+                    rel.what,
+                    rec.line,
+                    rel.cycle,
+                    op_name(
+                        rec.hist[progress_op].op
+                    ),
+                    rec.hist[progress_op].arrival,
+                    rel.snoop_cycle
+                    ));
+        end
+        if (!data_seen)
+          tb_fail($sformatf(
+                  "%s of line 0x%011h in cycle %0d: word %0d is 0x%016h, expected 0x%016h after %0d ops (at least %0d)",
+                  rel.what,
+                  rec.line,
+                  rel.cycle,
+                  word,
+                  rel.data[64*word+:64],
+                  expect_value[64*word+:64],
+                  arrived,
+                  lo
+                  ));
+        if (dirty_kind)
+          tb_fail($sformatf(
+                  "%s of line 0x%011h in cycle %0d with no write since it was fetched",
+                  rel.what,
+                  rec.line,
+                  rel.cycle
+                  ));
         tb_fail($sformatf(
                 "%s of line 0x%011h in cycle %0d after a write", rel.what, rec.line, rel.cycle));
+      end
 
       for (int k = 0; k < match; k++) void'(rec.hist.pop_front());
-      rec.written   = 1'b0;
+      for (int k = 0; k < last_fit - match; k++) rec.hist[k].carried = 1'b1;
+      rec.written = 1'b0;
+      rec.maybe_written = 1'b0;
       rec.hist_base = rel.data;
       void'(rec.releases.pop_front());
       wb_checks++;
+      if (rel.snoop_cycle != 0) snoop_checks++;
     end
 
     // nothing older than the current value can be asked for again
-    if (rec.releases.size() == 0) begin
-      foreach (rec.hist[i]) rec.written |= rec.hist[i].wrote;
+    if (rec.releases.size() == 0 && rec.snoops_open == 0) begin
+      foreach (rec.hist[i]) begin
+        if (rec.hist[i].carried) rec.maybe_written |= rec.hist[i].wrote;
+        else rec.written |= rec.hist[i].wrote;
+      end
       rec.hist.delete();
       rec.hist_base = rec.value;
+      rec.grants.delete();
+      if (!rec.foreign_active) rec.foreign_mask = '0;
     end
+  endfunction
+
+  function void dump_history(amu_line_rec rec, amu_release_t rel, int word);
+    $display("INFO line 0x%011h before the ops below: word %0d 0x%016h", rec.line, word,
+             rec.hist_base[64*word+:64]);
+    foreach (rec.hist[i])
+    $display(
+        "INFO   op %0d arrived %0d answered %0d wrote %0d carried %0d, then word %0d 0x%016h",
+        i,
+        rec.hist[i].arrival,
+        rec.hist[i].rsp_cycle,
+        rec.hist[i].wrote,
+        rec.hist[i].carried,
+        word,
+        rec.hist[i].value[64*word+:64]
+    );
+    foreach (rec.releases[i])
+    $display(
+        "INFO   %s in cycle %0d, word %0d 0x%016h",
+        rec.releases[i].what,
+        rec.releases[i].cycle,
+        word,
+        rec.releases[i].data[64*word+:64]
+    );
   endfunction
 
   function int first_diff(bit [LINE_W-1:0] a, bit [LINE_W-1:0] b);
@@ -463,7 +676,11 @@ class amu_ref_model;
       rec.hist.delete();
       rec.hist_base = rec.value;
       rec.err_windows.delete();
-      rec.window_start = cycle;
+      rec.releases.delete();
+      rec.grants.delete();
+      rec.snoops_open   = 0;
+      rec.maybe_written = 1'b0;
+      rec.window_start  = cycle;
     end
     outstanding.delete();
   endfunction

@@ -147,9 +147,24 @@ package amu_tb_pkg;
     int unsigned retry_percent = 0;
     int unsigned grant_error_percent = 0;
 
+    // snoops from the home
+    int unsigned snoop_permille = 0;  // chance per cycle of a random snoop
+    int unsigned snoop_free_percent = 0;  // of those, to a line we do not hold
+    int unsigned snoop_wb_percent = 0;  // to a line being given back
+    int unsigned snoop_idle_percent = 0;  // to a held line with no request waiting
+    int unsigned snoop_on_ack_permille = 0;  // chance of a snoop 1 to 4 cycles after a GrantAck
+    int unsigned snoop_on_wb_percent = 0;  // chance of a snoop in the cycle after a WriteBack or Evict
+
+    // competing requester
+    int unsigned comp_hold_min = 10;
+    int unsigned comp_hold_max = 40;
+    int unsigned comp_gap_min = 0;
+    int unsigned comp_gap_max = 10;
+    int unsigned comp_retry_percent = 50;
+
     // checks
     int unsigned watchdog_cycles = 20000;
-    int unsigned snoop_bound = 32;
+    int unsigned snoop_bound = 25;
   endclass
 
   `include "amu_tb_model.svh"

@@ -121,7 +121,9 @@ class amu_tb_tests;
     while (env.home.busy()) begin
       @(env.tick);
       if (env.cycle > start + timeout)
-        tb_fail($sformatf("home transactions still open after %0d cycles", timeout));
+        tb_fail($sformatf(
+                "home transactions still open after %0d cycles: %s", timeout, env.home.busy_text()
+                ));
     end
   endtask
 
@@ -185,6 +187,15 @@ class amu_tb_tests;
               expect_value,
               mask
               ));
+  endtask
+
+  // The home checks each resend against the value of the write, and against
+  // either value for a Retry close to the write's access cycle.
+  task automatic write_backoff(bit [31:0] value);
+    amu_apb_xfer x = env.apb.push(1'b1, REG_RETRY_BACKOFF, value);
+    while (!x.done) @(env.tick);
+    if (x.slverr) tb_fail("PSLVERR on write to RETRY_BACKOFF");
+    env.home.set_retry_backoff(value[11:0], x.end_cycle);
   endtask
 
   // RESET AND END OF TEST
@@ -343,6 +354,13 @@ class amu_tb_tests;
       "cold_line_stream": test_cold_line_stream();
       "protocol_error": test_protocol_error();
       "drain": test_drain();
+      "snoop_not_held": test_snoop_not_held();
+      "snoop_between_grant_and_first_op": test_snoop_between_grant_and_first_op();
+      "snoop_races_hit": test_snoop_races_hit();
+      "snoop_forward_progress": test_snoop_forward_progress();
+      "snoop_dirty_and_clean": test_snoop_dirty_and_clean();
+      "snoop_crosses_writeback": test_snoop_crosses_writeback();
+      "snoop_bound": test_snoop_bound();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1126,8 +1144,7 @@ class amu_tb_tests;
     bit [31:0] backoffs[] = '{40, 0, 1, 16, 100};
     start();
     foreach (backoffs[b]) begin
-      reg_write(REG_RETRY_BACKOFF, backoffs[b]);
-      env.home.retry_backoff = (backoffs[b] == 0) ? 1 : backoffs[b];
+      write_backoff(backoffs[b]);
       for (int i = 0; i < 8; i++) begin
         line_addr_t line = fresh_line();
         env.home.retry_lines[line] = 1 + i % 3;
@@ -1139,8 +1156,7 @@ class amu_tb_tests;
     // random retries under traffic
     begin
       amu_traffic t = new();
-      reg_write(REG_RETRY_BACKOFF, 8);
-      env.home.retry_backoff = 8;
+      write_backoff(8);
       cfg.retry_percent = 25;
       cfg.retry_latency = 3;
       cfg.grant_latency_min = 10;
@@ -1295,13 +1311,14 @@ class amu_tb_tests;
           $sformatf(
           "fabric holds %0d request credits after reset, expected %0d", env.drv.credits, REQ_CREDITS
           ));
-    if (env.home.gnt_credits != GNT_CREDITS || env.home.rsp_credits != HRSP_CREDITS)
+    if (env.home.gnt_credits != GNT_CREDITS || env.home.rsp_credits != HRSP_CREDITS ||
+        env.home.snp_credits != SNP_CREDITS)
       tb_fail($sformatf(
-              "home holds GNT %0d RSP %0d credits after reset",
+              "home holds GNT %0d RSP %0d SNP %0d credits after reset",
               env.home.gnt_credits,
-              env.home.rsp_credits
+              env.home.rsp_credits,
+              env.home.snp_credits
               ));
-    $display("INFO home holds %0d SNP credits", env.home.snp_credits);
     if (env.home.retry_count == 0 && knob("RETRY_AFTER_RESET", 1) != 0)
       tb_fail("no Retry was exercised after reset");
     finish();
@@ -1310,7 +1327,17 @@ class amu_tb_tests;
   // RANDOM STREAM
   task automatic test_random();
     amu_traffic t = new();
+    bit snoops = knob("SNOOPS", 1) != 0;
     start();
+    if (snoops) begin
+      cfg.snoop_permille = knob("SNOOP_PERMILLE", 20);
+      cfg.snoop_free_percent = 5;
+      cfg.snoop_wb_percent = 5;
+      cfg.snoop_idle_percent = 30;
+      cfg.snoop_on_ack_permille = 20;
+      env.home.unused_base = fresh_block(4096);
+      env.home.unused_valid = 1'b1;
+    end
     cfg.grant_latency_min = 5;
     cfg.grant_latency_max = 100;
     cfg.wback_latency_min = 5;
@@ -1335,6 +1362,13 @@ class amu_tb_tests;
     env.sink.set_backpressure(100, 0, 0, 0);
     cfg.retry_percent = 0;
     cfg.grant_error_percent = 0;
+    cfg.snoop_permille = 0;
+    cfg.snoop_on_ack_permille = 0;
+    if (snoops) begin
+      snoop_summary();
+      if (env.home.snoop_count == 0)
+        tb_fail("no snoop could be sent: the home never held an SNP credit");
+    end
     finish();
   endtask
 
@@ -1618,6 +1652,588 @@ class amu_tb_tests;
     reg_expect(REG_CTRL, '1, 32'h2, "CTRL after the reset that ends a drain");
     t.ops = 500;
     traffic(t);
+    finish();
+  endtask
+
+  // SNOOP HELPERS
+  // Snoop tests stop at once when the unit hands out no SNP credit, rather
+  // than at the watchdog.
+  task automatic need_snoop_credits();
+    int unsigned limit = env.cycle + 40;
+    while (env.home.snp_credits < int'(SNP_CREDITS)) begin
+      @(env.tick);
+      if (env.cycle > limit)
+        tb_fail($sformatf(
+                "home holds %0d SNP credits 40 cycles after link-up, expected %0d",
+                env.home.snp_credits,
+                SNP_CREDITS
+                ));
+    end
+  endtask
+
+  task automatic wait_held(line_addr_t line, int unsigned timeout = 5000);
+    int unsigned start = env.cycle;
+    while (env.home.state_of(
+        line
+    ) != HL_HELD || !env.home.acked(
+        line
+    )) begin
+      @(env.tick);
+      if (env.cycle > start + timeout)
+        tb_fail($sformatf("line 0x%011h not held and acknowledged after %0d cycles", line, timeout
+                ));
+    end
+  endtask
+
+  task automatic wait_line_free(line_addr_t line, int unsigned timeout = 5000);
+    int unsigned start = env.cycle;
+    while (env.home.state_of(
+        line
+    ) != HL_FREE) begin
+      @(env.tick);
+      if (env.cycle > start + timeout)
+        tb_fail($sformatf("line 0x%011h still with us after %0d cycles", line, timeout));
+    end
+  endtask
+
+  task automatic wait_answer(line_addr_t line, int unsigned since, int unsigned timeout = 3000);
+    int unsigned start = env.cycle;
+    while (!env.home.snp_answer_cycle.exists(
+        line
+    ) || env.home.snp_answer_cycle[line] < since) begin
+      @(env.tick);
+      if (env.cycle > start + timeout)
+        tb_fail($sformatf(
+                "no snoop of line 0x%011h answered %0d cycles after cycle %0d", line, timeout, since
+                ));
+    end
+  endtask
+
+  // Plans one snoop and returns the kind of its answer.
+  task automatic snoop_and_wait(line_addr_t line, int unsigned at, amu_snp_mode_e mode,
+                                output amu_srsp_kind_e kind);
+    env.home.snoop_at(line, at, mode);
+    wait_answer(line, at);
+    kind = env.home.snp_answer[line];
+  endtask
+
+  function string srsp_name(amu_srsp_kind_e kind);
+    return (kind == SRSP_SNP_RESP_DATA) ? "SnpRespData" : "SnpResp";
+  endfunction
+
+  // An integer op on one of the first words of a line.
+  function amu_op random_op_words(line_addr_t line, int unsigned words, int unsigned cas_hit);
+    amu_op op;
+    do op = random_op(line, cas_hit); while (op.flit.addr[LINE_OFFSET_W-1:3] >= words);
+    return op;
+  endfunction
+
+  task automatic expect_protocol_bit(bit set, string what);
+    wait_cycles(4);
+    reg_expect(REG_ERR_STATUS, 32'h1 << ERR_BIT_PROTOCOL, set ? 32'h1 << ERR_BIT_PROTOCOL : 32'h0, {
+               "ERR_STATUS.PROTOCOL after ", what});
+    reg_expect(REG_ERR_CAPTURE, '1, 32'h0, {"ERR_CAPTURE after ", what});
+    reg_write(REG_ERR_STATUS, 32'h7F);
+  endtask
+
+  function void snoop_summary();
+    $display(
+        "INFO %0d snoops (home state free %0d, fetch %0d, held %0d, given back %0d), %0d SnpResp, %0d SnpRespData, worst %0d cycles without SRSP credit waits, %0d with them",
+        env.home.snoop_count, env.home.snoop_by_state[HL_FREE], env.home.snoop_by_state[HL_FETCH],
+        env.home.snoop_by_state[HL_HELD], env.home.snoop_by_state[HL_WB],
+        env.home.snoop_answers[SRSP_SNP_RESP], env.home.snoop_answers[SRSP_SNP_RESP_DATA],
+        env.home.snoop_worst, env.home.snoop_worst_raw);
+    $display(
+        "INFO %0d snoop answers checked, %0d had to carry a waiting op, %0d found the line being given back; %0d writebacks crossed a snoop, %0d stale, %0d WbAck cycles held",
+        env.model.snoop_checks, env.model.progress_checks, env.model.progress_waived,
+        env.home.wb_during_snoop, env.home.stale_count, env.home.wback_held);
+  endfunction
+
+  // SNOOP OF A LINE WE DO NOT HOLD
+  task automatic test_snoop_not_held();
+    amu_srsp_kind_e kind;
+    start();
+    need_snoop_credits();
+    reg_write(REG_ERR_STATUS, 32'h7F);
+
+    // never fetched
+    for (int i = 0; i < 4; i++) begin
+      line_addr_t line = fresh_line();
+      snoop_and_wait(line, env.cycle + 1 + i, SNP_ANY, kind);
+      if (kind != SRSP_SNP_RESP)
+        tb_fail($sformatf("%s for line 0x%011h never fetched", srsp_name(kind), line));
+    end
+    expect_protocol_bit(1'b0, "snoops of lines never fetched");
+
+    // given back by eviction, dirty and clean
+    for (int i = 0; i < 2; i++) begin
+      line_addr_t line = fresh_line();
+      amu_op op = i ? mk(
+          OP_CAS, SIZE_8B, addr_of(line, 8), 64'd1, ~guess(addr_of(line, 8), SIZE_8B)
+      ) : mk(
+          OP_ADD, SIZE_8B, addr_of(line, 8), 64'd3
+      );
+      send(op);
+      wait_response(op);
+      force_eviction(line);
+      wait_line_free(line);
+      snoop_and_wait(line, env.cycle + 1, SNP_ANY, kind);
+      if (kind != SRSP_SNP_RESP)
+        tb_fail($sformatf("%s for line 0x%011h already written back", srsp_name(kind), line));
+      send(mk(OP_OR, SIZE_8B, addr_of(line, 8), 64'd0));
+      wait_quiet();
+    end
+
+    // given back by an earlier snoop
+    for (int i = 0; i < 3; i++) begin
+      line_addr_t line = fresh_line();
+      amu_op op = mk(OP_XOR, SIZE_4B, addr_of(line, 4 * i), rand64());
+      send(op);
+      wait_response(op);
+      wait_held(line);
+      snoop_and_wait(line, env.cycle + 2, SNP_HELD, kind);
+      if (kind != SRSP_SNP_RESP_DATA)
+        tb_fail($sformatf("%s for line 0x%011h written once", srsp_name(kind), line));
+      snoop_and_wait(line, env.cycle + 1 + i, SNP_ANY, kind);
+      if (kind != SRSP_SNP_RESP)
+        tb_fail($sformatf("%s for line 0x%011h already snooped", srsp_name(kind), line));
+      send(mk(OP_OR, SIZE_8B, addr_of(line, 0), 64'd0));
+      wait_quiet();
+    end
+    expect_protocol_bit(1'b0, "snoops of lines given back");
+
+    // being fetched, against the home rules: answered as a miss, and the fetch goes on
+    for (int i = 0; i < 3; i++) begin
+      line_addr_t line = fresh_line();
+      int unsigned ru;
+      amu_op op = random_op(line, 50);
+      env.home.line_latency[line] = 120;
+      send(op);
+      wait_ru(line, ru);
+      snoop_and_wait(line, ru + 5 + 20 * i, SNP_INJECTED, kind);
+      if (kind != SRSP_SNP_RESP)
+        tb_fail($sformatf("%s for line 0x%011h being fetched", srsp_name(kind), line));
+      wait_response(op);
+      if (op.rsp.status == ST_ERR_FETCH) tb_fail("a snoop of a line being fetched ended the fetch");
+      expect_protocol_bit(1'b1, "a snoop of a line being fetched");
+    end
+
+    // in Retry backoff, against the home rules
+    write_backoff(200);
+    cfg.retry_latency = 2;
+    for (int i = 0; i < 2; i++) begin
+      line_addr_t line = fresh_line();
+      int unsigned ru;
+      int unsigned retries = env.home.retry_count;
+      amu_op op = random_op(line, 50);
+      env.home.retry_lines[line] = 1;
+      send(op);
+      wait_ru(line, ru);
+      while (env.home.retry_count == retries) @(env.tick);
+      snoop_and_wait(line, env.cycle + 10 + 60 * i, SNP_INJECTED, kind);
+      if (kind != SRSP_SNP_RESP)
+        tb_fail($sformatf("%s for line 0x%011h in Retry backoff", srsp_name(kind), line));
+      wait_response(op);
+      if (env.home.resend_count == 0) tb_fail("the Retried ReadUnique was not sent again");
+      expect_protocol_bit(1'b1, "a snoop of a line in Retry backoff");
+    end
+    write_backoff(RETRY_BACKOFF_RESET);
+    cfg.retry_latency = 4;
+    finish();
+  endtask
+
+  // SNOOP RIGHT AFTER THE GRANT
+  // The home snoops as soon as the rules let it, from the cycle after our
+  // GrantAck, while the fill and its first op are under way.
+  task automatic test_snoop_between_grant_and_first_op();
+    int unsigned cases = 0;
+    int unsigned waiting = 0;
+    start();
+    need_snoop_credits();
+    for (int delay = 0; delay < 8; delay++) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        line_addr_t line = fresh_line();
+        amu_op first;
+        amu_op ops[$];
+        int unsigned t0 = env.cycle + 2;
+        int unsigned ru;
+        amu_srsp_kind_e kind;
+        env.home.line_latency[line] = 30;
+        env.home.snoop_on_ack[line] = delay;
+        case (variant)
+          0: first = mk(OP_ADD, SIZE_8B, addr_of(line, 8 * delay), 64'd1);
+          1:
+          first = mk(
+              OP_CAS,
+              SIZE_4B,
+              addr_of(
+                  line, 4 * delay
+              ),
+              64'd5,
+              ~guess(
+                  addr_of(line, 4 * delay), SIZE_4B)
+          );
+          2: first = mk(OP_SWAP, SIZE_8B, addr_of(line, 0), guess(addr_of(line, 0), SIZE_8B));
+          default: first = random_op(line, 50);
+        endcase
+        send(first, t0);
+        if (variant >= 2) for (int i = 1; i < 2 + delay; i++) send(random_op(line, 60), t0 + i);
+        wait_ru(line, ru);
+        if (variant == 3)
+          for (int i = -2; i <= 4; i++) send(random_op(line, 60), ru + 30 + i + delay);
+        wait_quiet();
+        wait_answer(line, ru);
+        kind = env.home.snp_answer[line];
+        cases++;
+        if (first.rsp_cycle >= env.home.snp_sent_cycle[line]) waiting++;
+        if (first.exp_status == ST_OK && kind != SRSP_SNP_RESP_DATA)
+          tb_fail($sformatf(
+                  "%s for line 0x%011h whose first op %s wrote before the snoop",
+                  srsp_name(
+                      kind
+                  ),
+                  line,
+                  first.describe()
+                  ));
+        if (first.rsp_cycle > env.home.snp_answer_cycle[line])
+          $display(
+              "INFO first op of line 0x%011h answered in cycle %0d after the snoop answer in %0d",
+              line,
+              first.rsp_cycle,
+              env.home.snp_answer_cycle[line]
+          );
+      end
+    end
+
+    // fills that meet other snooped lines at top priority
+    for (int round = 0; round < 6; round++) begin
+      int unsigned n = (cfg.fetch_slots < SNP_CREDITS) ? cfg.fetch_slots : SNP_CREDITS;
+      line_addr_t  base = fresh_block(n);
+      int unsigned t0 = env.cycle + 2;
+      for (int i = 0; i < n; i++) begin
+        env.home.line_latency[base+i] = 40 - i;
+        env.home.snoop_on_ack[base+i] = round % 3;
+      end
+      for (int k = 0; k < 3; k++)
+      for (int i = 0; i < n; i++) send(random_op(base + i, 60), t0 + n * k + i);
+      wait_quiet();
+      for (int i = 0; i < n; i++) wait_answer(base + i, t0);
+      cases += n;
+    end
+    wait_home_idle();
+    $display(
+        "INFO %0d lines snooped right after their GrantAck, %0d with the first op unanswered at the snoop",
+        cases, waiting);
+    snoop_summary();
+    if (waiting == 0) tb_fail("no snoop met a first op still in flight");
+    if (env.model.progress_rule && env.model.progress_checks == 0)
+      tb_fail("no snoop answer had to carry a waiting op");
+    finish();
+  endtask
+
+  // A HIT AND A SNOOP ON ONE LINE
+  // The snoop is valid in cycle t0 and the hit at t0 + offset. A hit 2 or
+  // more cycles ahead of the snoop must be in the snoop data.
+  task automatic test_snoop_races_hit();
+    int unsigned early[7];
+    int unsigned late[7];
+    int unsigned misplaced = 0;
+    start();
+    need_snoop_credits();
+    for (int offset = -3; offset <= 3; offset++) begin
+      for (int variant = 0; variant < 8; variant++) begin
+        line_addr_t line = fresh_line();
+        amu_op warm;
+        amu_op hits[$];
+        amu_srsp_kind_e kind;
+        int unsigned t0;
+        addr_t addr = addr_of(line, 8 * variant);
+        if (variant[0]) warm = mk(OP_ADD, SIZE_8B, addr_of(line, 56 - 8 * variant), 64'd9);
+        else warm = mk(OP_CAS, SIZE_8B, addr_of(line, 0), 64'd1, ~guess(addr_of(line, 0), SIZE_8B));
+        send(warm);
+        wait_response(warm);
+        wait_held(line);
+        wait_cycles(8);
+        t0 = env.cycle + 6;
+        case (variant / 2)
+          0: hits.push_back(mk(OP_ADD, SIZE_8B, addr, 64'd1));
+          1: hits.push_back(mk(OP_CAS, SIZE_4B, addr + 4, 64'd7, ~guess(addr + 4, SIZE_4B)));
+          2: hits.push_back(mk(OP_SWAP, SIZE_4B, addr, rand64()));
+          default: for (int i = 0; i < 4; i++) hits.push_back(random_op(line, 60));
+        endcase
+        foreach (hits[i]) send(hits[i], t0 + offset + i);
+        env.home.snoop_at(line, t0, SNP_HELD);
+        wait_quiet();
+        wait_answer(line, t0);
+        foreach (hits[i]) if (hits[i].arrival != t0 + offset + i) misplaced++;
+        if (env.home.snp_sent_cycle[line] != t0) misplaced++;
+        if (env.home.grant_cycle.exists(
+                line
+            ) && env.home.grant_cycle[line] > env.home.snp_answer_cycle[line])
+          late[offset+3]++;
+        else early[offset+3]++;
+
+        // nothing lost: the next owner sees every op, then the line goes back
+        for (int w = 0; w < WORDS_PER_LINE; w++)
+        send(mk(OP_OR, SIZE_8B, addr_of(line, 8 * w), 64'd0));
+        wait_quiet();
+        wait_held(line);
+        snoop_and_wait(line, env.cycle + 1, SNP_HELD, kind);
+      end
+    end
+    for (int i = 0; i < 7; i++)
+      $display(
+          "INFO hit %0d cycles from the snoop: %0d performed before the release, %0d after the refetch",
+          i - 3,
+          early[i],
+          late[i]
+      );
+    snoop_summary();
+    if (misplaced != 0)
+      tb_fail($sformatf("%0d hits or snoops could not be placed in their cycle", misplaced));
+    finish();
+  endtask
+
+  // TWO REQUESTERS ON ONE LINE
+  // The competing requester takes the line back as soon as we hold it, and
+  // writes word 7, which our ops leave alone.
+  task automatic test_snoop_forward_progress();
+    int unsigned n_lines = 3;
+    int unsigned per_line = 150;
+    line_addr_t  base;
+    int unsigned grants_before;
+    start();
+    need_snoop_credits();
+    write_backoff(6);
+    cfg.retry_latency = 3;
+    cfg.grant_latency_min = 8;
+    cfg.grant_latency_max = 30;
+    cfg.comp_hold_min = 5;
+    cfg.comp_hold_max = 40;
+    cfg.comp_gap_min = 0;
+    cfg.comp_gap_max = 4;
+    cfg.comp_retry_percent = 50;
+    base = fresh_block(n_lines);
+    grants_before = env.home.grant_count;
+    for (int i = 0; i < n_lines; i++) env.home.compete(base + i);
+    for (int k = 0; k < per_line; k++) begin
+      for (int i = 0; i < n_lines; i++) begin
+        wait_queue_below(12);
+        send(random_op_words(base + i, 7, 60), chance(20) ? env.cycle + $urandom_range(30) : 0);
+      end
+    end
+    wait_quiet(200000);
+    for (int i = 0; i < n_lines; i++) env.home.stop_competing(base + i);
+    wait_home_idle();
+    for (int i = 0; i < n_lines; i++) env.model.end_foreign(base + i);
+    $display(
+        "INFO competing requester took the lines %0d times (%0d of our ReadUniques Retried meanwhile), %0d Grants to us",
+        env.home.comp_takes, env.home.comp_retries, env.home.grant_count - grants_before);
+    snoop_summary();
+    if (env.home.comp_takes < 20)
+      tb_fail($sformatf("the competing requester took the lines only %0d times", env.home.comp_takes
+              ));
+    if (env.model.progress_rule && env.model.progress_checks < 20)
+      tb_fail($sformatf(
+              "only %0d snoop answers had to carry a waiting op", env.model.progress_checks));
+    finish();
+  endtask
+
+  // SNOOP ANSWER OF A DIRTY AND A CLEAN LINE
+  // Any op that writes its word makes the line dirty, even with the value
+  // already there.
+  task automatic test_snoop_dirty_and_clean();
+    int unsigned wrong = 0;
+    int unsigned judged = 0;
+    start();
+    need_snoop_credits();
+    for (int round = 0; round < 3; round++) begin
+      for (int category = 0; category < 11; category++) begin
+        line_addr_t line = fresh_line();
+        amu_size_e size = (round == 1) ? SIZE_4B : SIZE_8B;
+        addr_t addr = addr_of(
+            line, (size == SIZE_8B) ? 8 * category % 64 : 4 * category + 4 * round
+        );
+        bit dirty = 1'b1;
+        amu_srsp_kind_e kind;
+        case (category)
+          0: begin
+            send(mk(OP_CAS, size, addr, rand64(), ~guess(addr, size)));
+            dirty = 1'b0;
+          end
+          1: begin
+            for (int i = 0; i < 4; i++)
+            send(mk(OP_CAS, size, addr + i * 8 % 32, rand64(), ~guess(addr + i * 8 % 32, size)));
+            dirty = 1'b0;
+          end
+          2: send(mk(OP_SWAP, size, addr, guess(addr, size)));
+          3: send(mk(OP_ADD, size, addr, 64'd0));
+          4: send(mk(OP_AND, size, addr, '1));
+          5: send(mk(OP_OR, size, addr, 64'd0));
+          6: send(mk(OP_CAS, size, addr, guess(addr, size), guess(addr, size)));
+          7: send(mk(OP_UMAX, size, addr, 64'd0));
+          8: begin
+            amu_op op;
+            do op = random_op(line, 50); while (op.flit.opcode == OP_CAS);
+            send(op);
+          end
+          9: begin
+            // dirty, snooped, then refetched by a failing compare: clean again
+            amu_op op = mk(OP_XOR, size, addr, rand64());
+            send(op);
+            wait_quiet();
+            wait_held(line);
+            snoop_and_wait(line, env.cycle + 3, SNP_HELD, kind);
+            if (kind != SRSP_SNP_RESP_DATA) wrong++;
+            send(mk(OP_CAS, size, addr, rand64(), ~guess(addr, size)));
+            dirty = 1'b0;
+          end
+          default: begin
+            // written back by eviction, refetched by a failing compare
+            send(mk(OP_ADD, size, addr, 64'd1));
+            wait_quiet();
+            force_eviction(line);
+            wait_line_free(line);
+            send(mk(OP_CAS, size, addr, rand64(), ~guess(addr, size)));
+            dirty = 1'b0;
+          end
+        endcase
+        wait_quiet();
+        wait_held(line);
+        wait_cycles(6);
+        snoop_and_wait(line, env.cycle + 1, SNP_ANY, kind);
+        judged++;
+        if (env.home.snp_sent_state[line] != HL_HELD) begin
+          judged--;
+          $display("INFO line 0x%011h was given back before its snoop", line);
+        end else if ((kind == SRSP_SNP_RESP_DATA) != dirty) begin
+          wrong++;
+          $display("INFO category %0d line 0x%011h answered %s, expected %s", category, line,
+                   srsp_name(kind), dirty ? "SnpRespData" : "SnpResp");
+        end
+      end
+    end
+    snoop_summary();
+    $display("INFO %0d snoop answers judged dirty or clean", judged);
+    if (wrong != 0) tb_fail($sformatf("%0d snoops answered with the wrong kind", wrong));
+    if (judged < 20) tb_fail($sformatf("only %0d lines were still held at their snoop", judged));
+    finish();
+  endtask
+
+  // A WRITEBACK OR EVICT THAT CROSSES A SNOOP
+  // WB credits come back slowly, so the unit gives lines back while their
+  // WriteBack waits, and the home snoops held lines with nothing waiting,
+  // which are the ones the evictor picks.
+  task automatic test_snoop_crosses_writeback();
+    amu_traffic t = new();
+    env.home.rx_wb.entries  = 2;
+    env.home.rx_wb.hold_min = 20;
+    env.home.rx_wb.hold_max = 90;
+    start();
+    need_snoop_credits();
+    cfg.grant_latency_min = 10;
+    cfg.grant_latency_max = 60;
+    cfg.wback_latency_min = 1;
+    cfg.wback_latency_max = 40;
+    cfg.snoop_permille = 60;
+    cfg.snoop_idle_percent = 90;
+    cfg.snoop_wb_percent = 20;
+    cfg.snoop_free_percent = 5;
+    cfg.snoop_on_wb_percent = 20;
+    env.home.unused_base = fresh_block(4096);
+    env.home.unused_valid = 1'b1;
+    t.ops = (cfg.lines > 64) ? 8000 : 4000;
+    t.base = fresh_block(cfg.lines * 4);
+    t.pool = cfg.lines * 3;
+    t.hot = cfg.lines / 4;
+    t.hot_percent = 40;
+    t.error_percent = 0;
+    t.gap_percent = 5;
+    traffic(t);
+    wait_quiet(200000);
+    cfg.snoop_permille = 0;
+    cfg.snoop_on_wb_percent = 0;
+    wait_home_idle();
+    snoop_summary();
+    if (env.home.wb_during_snoop + env.home.stale_count == 0)
+      tb_fail("no WriteBack or Evict crossed a snoop of its line");
+    if (env.home.snoop_by_state[HL_WB] == 0) tb_fail("no snoop found a line being given back");
+    if (env.home.wback_held == 0) tb_fail("no WbAck waited for a snoop answer");
+    finish();
+  endtask
+
+  // SNOOP BOUND
+  // A long random stream with every snoop case, then the same with SRSP
+  // credits coming back slowly, where the bound stretches by the waits.
+  task automatic test_snoop_bound();
+    amu_traffic t = new();
+    amu_srsp_kind_e kind;
+    start();
+    need_snoop_credits();
+    cfg.grant_latency_min = 5;
+    cfg.grant_latency_max = 100;
+    cfg.wback_latency_min = 5;
+    cfg.wback_latency_max = 100;
+    cfg.retry_percent = 3;
+    cfg.grant_error_percent = 1;
+    cfg.snoop_permille = knob("SNOOP_PERMILLE", 80);
+    cfg.snoop_free_percent = 10;
+    cfg.snoop_wb_percent = 10;
+    cfg.snoop_idle_percent = 30;
+    cfg.snoop_on_ack_permille = 150;
+    cfg.snoop_on_wb_percent = 5;
+    env.home.unused_base = fresh_block(4096);
+    env.home.unused_valid = 1'b1;
+    env.sink.set_backpressure(80, 3, 20, 200);
+    t.ops = knob("OPS", 16000);
+    t.base = fresh_block(cfg.lines * 4);
+    t.pool = cfg.lines + cfg.lines / 2 + $urandom_range(cfg.lines);
+    t.hot = 2 + $urandom_range(10);
+    t.hot_percent = 40;
+    t.sources = 256;
+    t.gap_percent = 10;
+    t.gap_max = 30;
+    cfg.sources = 256;
+    traffic(t);
+    wait_quiet(400000);
+
+    // a line being fetched and one in Retry backoff, against the home rules
+    for (int i = 0; i < 2; i++) begin
+      line_addr_t line = fresh_line();
+      int unsigned ru;
+      amu_op op = random_op(line, 50);
+      env.home.line_latency[line] = 80;
+      if (i == 1) env.home.retry_lines[line] = 1;
+      send(op);
+      wait_ru(line, ru);
+      snoop_and_wait(line, ru + 8, SNP_INJECTED, kind);
+      wait_response(op);
+    end
+
+    // SRSP credits back slowly
+    env.home.rx_srsp.hold_min = 10;
+    env.home.rx_srsp.hold_max = 60;
+    t.ops = t.ops / 4;
+    traffic(t);
+    wait_quiet(400000);
+    env.sink.set_backpressure(100, 0, 0, 0);
+    cfg.retry_percent = 0;
+    cfg.grant_error_percent = 0;
+    cfg.snoop_permille = 0;
+    cfg.snoop_on_ack_permille = 0;
+    cfg.snoop_on_wb_percent = 0;
+    wait_home_idle();
+    env.home.rx_srsp.hold_min = 0;
+    snoop_summary();
+    tb_measure("snoop_bound_cycles", $sformatf("%0d", env.home.snoop_worst));
+    if (env.home.snoop_by_state[HL_FREE] == 0 || env.home.snoop_by_state[HL_FETCH] == 0 ||
+        env.home.snoop_by_state[HL_HELD] == 0 || env.home.snoop_by_state[HL_WB] == 0)
+      tb_fail("a snoop case was not exercised");
+    if (env.model.progress_rule && env.model.progress_checks == 0)
+      tb_fail("no snoop answer had to carry a waiting op");
+    if (env.home.snoop_worst > cfg.snoop_bound)
+      tb_fail($sformatf(
+              "snoop answered after %0d cycles, bound %0d", env.home.snoop_worst, cfg.snoop_bound));
     finish();
   endtask
 endclass
