@@ -498,10 +498,12 @@ Budgets
      - Only the always-on part is clocked when idle, which we estimate at
        about 1 % of the flops.
    * - snoop answered within 32 cycles
-     - Worst case about 18 cycles: capture and lookup 2, pick and issue of
-       the one forced op 2, E1 to E5 5, wait for the read port up to 4, read
-       1, answer registered and on the port 2, plus slack for the snoop
-       queue.
+     - We state 25 cycles. A lone dirty snoop that needs its forced op takes
+       16: lookup 1, classify and force 1, pick and issue 2, E1 to E5 5, the
+       read port refused up to 4, read 1, answer on the port 2. Each of the
+       three other snoop trackers can cost one pick or read cycle, 3 in all,
+       and up to three answers ahead of ours cost 2 cycles each, 6 in all.
+       ``snoop_bound`` measured 18 (``make test``).
 
 Busy lines are bounded by the 128 entries plus the 40 lines in writeback, so
 with 256 lines there is always a line the evictor can take.

@@ -44,7 +44,7 @@ interface specification.
      - high
      - Filling state. Only the fill's head op issues until its E5 write, and
        a snoop waits for that write.
-     - ``snoop_after_grant``: not written yet. Protocol model.
+     - ``snoop_between_grant_and_first_op``. Protocol model.
    * - DR4
      - BF16 adds to X and X+2 share an 8-byte word. Each writes all 64 bits,
        so the second restores X's old value.
@@ -70,7 +70,7 @@ interface specification.
      - Every snoop closes its line at its CAM lookup, I2 treats a closed line
        as not held, and the release waits for every op issued up to the
        close.
-     - ``snoop_races_hit`` at offsets -3 to +3: not written yet. Pipeline
+     - ``snoop_races_hit`` at offsets -3 to +3. Pipeline
        model.
    * - DR7
      - The head op of a fill is a failed CAS or a wait and writes nothing.
@@ -96,7 +96,7 @@ interface specification.
      - medium
      - The home sends no WbAck for a line while its snoop to us on that line
        is unanswered.
-     - Protocol model. ``writeback_crosses_snoop``: not written yet.
+     - Protocol model. ``snoop_crosses_writeback``.
    * - DR10
      - After 32 quiet cycles the units are gated, and a hit pays the wake on
        top of its 6 cycles. Idle is the common case.
@@ -146,7 +146,8 @@ interface specification.
      - The evictor never takes a closed line. A line is Evicting from the
        cycle it is picked, so a later snoop follows the Evicting case. The
        pipeline model includes the evictor.
-     - ``snoop_closes_evict_candidate``: not written yet. Pipeline model.
+     - Pipeline model, and the assertion ``EvictNotClosed``. A directed
+       test of a snoop meeting an eviction pick: not written yet.
    * - DR16
      - Grant for D arrives while snooped lines hold the top issue priority,
        so D's fill waits in its buffer. The home gets GrantAck and snoops D.
@@ -156,7 +157,8 @@ interface specification.
      - high
      - A snooped Filling line whose head has not issued issues it with the
        fill at top priority, and is released only after that op's E5 write.
-     - ``snoop_fill_waiting``: not written yet. Pipeline model.
+     - ``snoop_between_grant_and_first_op`` (up to 4 lines granted back to
+       back). Pipeline model.
    * - DR17
      - Reset while ReadUnique for A is outstanding in fetch slot 0. After
        link-up the home sends the old Grant, which lands on slot 0, now
@@ -229,3 +231,12 @@ interface specification.
      - The Grant with error marks every request to L still in the ingress
        FIFO, and those are answered ERR_FETCH.
      - ``grant_error`` (small build).
+   * - DR23
+     - Found by ``random`` and ``snoop_bound``. The forward-progress rule
+       counted every request that had reached the port before the snoop. A
+       request still in the ingress queue is looked up after the snoop, so it
+       fetches the line again and cannot be in the snoop answer.
+     - medium
+     - The rule counts the requests the unit has taken in, which the port
+       shows through the request credits it has returned.
+     - ``snoop_forward_progress``, ``snoop_bound``, ``random``.

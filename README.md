@@ -12,7 +12,8 @@ and returns ownership from the home directory over a second port, and answers on
   response ◄──── (entries, issue,       │                ▲
   port            responses)            ▼                │
                                    amu_coh_req ◄─────────┘──► home port
-                                   (fetch, fill, writeback)    (REQ, WB, SRSP / GNT, RSP, SNP)
+                                   (fetch, fill, writeback,    (REQ, WB, SRSP / GNT, RSP, SNP)
+                                    retry, snoop)
   APB4 ──► amu_regs ──► irq_o
 ```
 
@@ -24,7 +25,7 @@ and returns ownership from the home directory over a second port, and answers on
 | Ownership: ReadUnique, Grant, Grant with error, GrantAck, WriteBack, Evict, WbAck | built and tested at the top level |
 | Decode errors, error status, first-error capture and interrupt | built and tested at the top level |
 | Retry on the home port, with the configured backoff | built and tested at the top level |
-| Snoop handling | not built; the unit returns no snoop credits, so the home cannot snoop it |
+| Snoops: close at lookup, one forced op for forward progress, release within 25 cycles | built and tested at the top level |
 | FP32 and BF16 atomic add | not built |
 | Barriers and wait-on-address monitor | not built |
 | Power control and idle clock gating | not built |
@@ -35,7 +36,7 @@ and returns ownership from the home directory over a second port, and answers on
 The test command, also run by `.ci/run`:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | target | what it does |
@@ -43,7 +44,9 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on each shipped build; waivers with reasons in `lint/waivers.vlt` |
 | `make test` | top-level tests of `dv/tests.list` and the execute pipeline's unit bench, with assertions on |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
-| `make model` | rumur protocol models in `model/` (outside CI) |
+| `make mutants` | runs the deliberate test bugs of `dv/mutants.tsv`, each on a copy of `rtl/` |
+| `make model` | rumur protocol and pipeline models in `model/` (outside CI) |
+| `make synth` | OpenROAD flow synthesis for ASAP7 and a slow-corner timing report (outside CI) |
 
 ## Measured results
 
@@ -54,7 +57,15 @@ Figures from `make test`, default build, home latency 60 cycles.
 | line-store hit, request to response | at most 6 cycles | 6 cycles, also after 40 and 1,000 idle cycles | `hit_latency_opcodes`, `hit_latency_idle` |
 | same-line stream after the first fill | 1 per cycle | 1.000 per cycle over 1,000 ops | `same_line_stream` |
 | distinct cold lines | 0.5 per cycle | 0.519 per cycle over 2,304 ops (0.515 after the first 256) | `cold_line_stream` |
+| snoop answered, snoop to answer on the ports | the stated 25 cycles | 18 cycles worst seen | `snoop_bound` |
 | clock enables with no traffic | under 5 % of flop-cycles | not measured, power control not built | none |
+
+`make synth` (full size, FP add and the sync engine not yet in the design) gives 294,501 cells and 23
+register-file macros. At the slow corner, before placement and with ideal clocks, the worst setup slack is
+-115.7 ps against the 1,876 ps clock. Every failing endpoint is in the issue stage of `amu_line_dir`: the
+path from the picked slot through its head entry, the request table's next pointer and the tail compare
+to the 256 ready bits. `make model` runs both models clean: 2,850,176 states for the protocol model and
+446,516 for the pipeline model, each under five minutes.
 
 ## Known issues
 
@@ -63,8 +74,11 @@ Tests listed in `dv/known_issues.list` run in every `make test` and are reported
 | item | reason |
 |---|---|
 | `drain` fails | the drain command is not built |
-| FP_EN and SYNC_EN default to 0 | the FP adder and the synchronization engine are not built; setting either to 1 stops elaboration |
-| snoop handling, power control, barriers, wait monitor, FP add | not built |
-| snoop bound, idle-power target | not measured, their logic is not built |
-| formal proofs, coverage, mutants | not run in CI yet |
-| synthesis timing at 533 MHz | not yet measured |
+| FP_EN and SYNC_EN default to 0 | the FP adder and the synchronization engine are not built; setting either to 1 stops elaboration, so only the build without both is linted and tested |
+| power control, barriers, wait monitor, FP add | not built |
+| idle-power target | not measured, power control is not built |
+| 533 MHz at the slow corner | missed by 115.7 ps on the issue path (`make synth`); the head entry and its next pointer must be read a stage earlier |
+| layout | not run: the full design is far over the 40,000 cells the flow takes in one piece, and even the small build synthesizes to about 98,000 cells |
+| mutants M09, M15, M18 survive | M09: no test checks that a normal run raises no protocol error. M15: no test uses a line address with its top bit set. M18: it only adds payload RAM reads on the fast path, which no port shows |
+| formal proofs, coverage | not run in CI yet |
+| snoop bound of 25 cycles | derived for the design, not shown to be reached; the tests saw 18 |
