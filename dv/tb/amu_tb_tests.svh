@@ -16,11 +16,12 @@ endclass
 
 // TEST LIBRARY
 class amu_tb_tests;
-  amu_tb_env                env;
-  amu_tb_cfg                cfg;
-  line_addr_t               next_line;
-  bit          [LINE_W-1:0] shadow    [line_addr_t];
-  int unsigned              src_rr;
+  amu_tb_env env;
+  amu_tb_cfg cfg;
+  line_addr_t next_line;
+  bit [LINE_W-1:0] shadow[line_addr_t];
+  bit protocol_errors_sent;  // the test sends messages the protocol forbids
+  int unsigned src_rr;
 
   function new(amu_tb_env env);
     this.env  = env;
@@ -247,6 +248,11 @@ class amu_tb_tests;
     env.home.end_check(env.cycle);
     env.home.held_lines(held);
     env.model.final_check(held);
+    // A run that kept the protocol ends with no protocol error. A snoop of a
+    // line we are fetching may raise one, so such runs are not checked.
+    if (!protocol_errors_sent && env.home.snoop_by_state[HL_FETCH] == 0)
+      reg_expect(REG_ERR_STATUS, 32'h1 << ERR_BIT_PROTOCOL, 32'h0,
+                 "ERR_STATUS.PROTOCOL at the end of a run that kept the protocol");
     $display(
         "INFO %0d requests answered, %0d ReadUnique (%0d retried), %0d grants (%0d with error), %0d WriteBack, %0d Evict, %0d releases checked",
         env.model.answered, env.home.ru_count, env.home.retry_count, env.home.grant_count,
@@ -633,6 +639,13 @@ class amu_tb_tests;
     end
     // misses to different lines in flight together
     for (int i = 0; i < 64; i++) send(random_op(fresh_line(), 50));
+    // lines that differ only in the top address bit
+    for (int i = 0; i < 4; i++) begin
+      line_addr_t low = fresh_line();
+      line_addr_t high = low | (line_addr_t'(1) << (LINE_ADDR_W - 1));
+      send(random_op(low, 50));
+      send(random_op(high, 50));
+    end
     finish();
   endtask
 
@@ -1578,6 +1591,7 @@ class amu_tb_tests;
 
   task automatic test_protocol_error();
     amu_traffic t = new();
+    protocol_errors_sent = 1'b1;
     start();
     wait_cycles(20);
     env.home.inject_gnt(5, 1'b0);
@@ -1752,6 +1766,7 @@ class amu_tb_tests;
   // SNOOP OF A LINE WE DO NOT HOLD
   task automatic test_snoop_not_held();
     amu_srsp_kind_e kind;
+    protocol_errors_sent = 1'b1;
     start();
     need_snoop_credits();
     reg_write(REG_ERR_STATUS, 32'h7F);
