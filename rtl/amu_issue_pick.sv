@@ -37,17 +37,6 @@ module amu_issue_pick
     return below;
   endfunction
 
-  function automatic slot_idx_t encode(input logic [LINES-1:0] onehot);
-    slot_idx_t             idx;
-    logic      [LINES-1:0] sel;
-    for (int b = 0; b < SLOT_IW; b++) begin
-      for (int s = 0; s < LINES; s++) begin
-        sel[s] = onehot[s] && ((s >> b) & 1) == 1;
-      end
-      idx[b] = |sel;
-    end
-    return idx;
-  endfunction
 
   // PICK
   // The error chain takes the top position of the round robin. The four
@@ -105,7 +94,7 @@ module amu_issue_pick
       above_q    <= above_d;
       p2_valid_o <= request_below[N-1];
       p2_err_o   <= pick[LINES];
-      p2_slot_o  <= slot_t'(encode(pick[LINES-1:0]));
+      p2_slot_o  <= onehot_to_slot(amu_pkg::LINES'(pick[LINES-1:0]));
     end
   end
 

@@ -84,17 +84,6 @@ module amu_line_dir
     return vec & ~(below << 1);
   endfunction
 
-  function automatic slot_idx_t encode(input logic [LINES-1:0] onehot);
-    slot_idx_t             idx;
-    logic      [LINES-1:0] sel;
-    for (int b = 0; b < SLOT_IW; b++) begin
-      for (int s = 0; s < LINES; s++) begin
-        sel[s] = onehot[s] && ((s >> b) & 1) == 1;
-      end
-      idx[b] = |sel;
-    end
-    return idx;
-  endfunction
 
   function automatic logic is_held(input amu_line_state_e state);
     return (state == LINE_UNIQUE_CLEAN) || (state == LINE_UNIQUE_DIRTY);
@@ -251,7 +240,7 @@ module amu_line_dir
     end
   end
 
-  assign cam_slot = encode(cam_hit);
+  assign cam_slot = slot_idx_t'(onehot_to_slot(amu_pkg::LINES'(cam_hit)));
 
   // Two back-to-back misses to one line must share the slot that I2 is taking now.
   assign i1_same_as_i2 = i2_valid_q && !i2_is_err && (i2_line_q == dec_req_i.line_addr);
@@ -697,7 +686,7 @@ module amu_line_dir
     alloc_slot_d = alloc_slot_q;
     if (i2_alloc || !alloc_avail_q) begin
       alloc_avail_d = |alloc_cand;
-      alloc_slot_d  = encode(alloc_cand);
+      alloc_slot_d  = slot_idx_t'(onehot_to_slot(amu_pkg::LINES'(alloc_cand)));
     end
   end
 

@@ -333,6 +333,21 @@ package amu_pkg;
     amu_opcode_e opcode;
   } amu_err_evt_t;
 
+  // SLOT ENCODER
+  // One-hot line vector to slot index, as an OR tree per index bit. Builds
+  // with fewer lines pass their vector zero-extended.
+  function automatic slot_t onehot_to_slot(input logic [LINES-1:0] onehot);
+    slot_t             idx;
+    logic  [LINES-1:0] sel;
+    for (int b = 0; b < SLOT_W; b++) begin
+      for (int s = 0; s < LINES; s++) begin
+        sel[s] = onehot[s] && ((s >> b) & 1) == 1;
+      end
+      idx[b] = |sel;
+    end
+    return idx;
+  endfunction
+
   // REGISTER MAP
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_FEATURE = 12'h004;
