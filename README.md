@@ -79,6 +79,6 @@ Tests listed in `dv/known_issues.list` run in every `make test` and are reported
 | idle-power target | not measured, power control is not built |
 | 533 MHz at the slow corner | missed by 115.7 ps on the issue path (`make synth`); the head entry and its next pointer must be read a stage earlier |
 | layout | not run: the full design is far over the 40,000 cells the flow takes in one piece, and even the small build synthesizes to about 98,000 cells |
-| mutants M09, M15, M18 survive | M09: no test checks that a normal run raises no protocol error. M15: no test uses a line address with its top bit set. M18: it only adds payload RAM reads on the fast path, which no port shows |
+| mutants M18 and M21 survive | M18 only adds payload RAM reads on the fast path, which no port shows. M21 changes the issue stage only in a cycle where the snoop hold meets a valid P2 op, which no test has reached and which is not yet shown equivalent. M12 is waived as equivalent (`dv/mutants.tsv`) |
 | formal proofs, coverage | not run in CI yet |
 | snoop bound of 25 cycles | derived for the design, not shown to be reached; the tests saw 18 |
