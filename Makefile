@@ -15,7 +15,6 @@ YOSYS ?= yosys
 RTL_LIST := $(BUILD_DIR)/rtl.f
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
   -j 2 --build-jobs 2 -O2
-SMALL_PARAMS := -GLINES=16 -GENTRIES=16 -GFETCH_SLOTS=4 -GWB_IDS=4 -GEVICT_LOW_WATER=4
 
 .PHONY: all lint elab test test-one sim unit model mutants synth pnr clean
 all: lint test elab
@@ -58,18 +57,26 @@ elab: $(RTL_LIST)
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # SIMULATION BUILDS
-# One testbench binary per build: the default sizes and a small line store.
-sim: $(BUILD_DIR)/sim_default/Vamu_tb $(BUILD_DIR)/sim_small/Vamu_tb
+# One testbench binary per build named in dv/tests.list. The default build
+# takes the top-level parameter defaults, the others override them.
+SMALL_SIZES := -GLINES=16 -GENTRIES=16 -GFETCH_SLOTS=4 -GWB_IDS=4 -GEVICT_LOW_WATER=4
+BUILD_PARAMS_default :=
+BUILD_PARAMS_small := $(SMALL_SIZES)
+BUILD_PARAMS_nofp := -GFP_EN=0
+BUILD_PARAMS_nosync := -GSYNC_EN=0
+BUILD_PARAMS_base := -GFP_EN=0 -GSYNC_EN=0
+SIM_BUILDS := $(sort $(shell awk '!/^[[:space:]]*(#|$$)/ { print $$2 }' dv/tests.list))
+SIM_BINS := $(foreach b,$(SIM_BUILDS),$(BUILD_DIR)/sim_$(b)/Vamu_tb)
+SIM_DEPS := $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/tb/*.sv dv/tb/*.svh) dv/tb.f
 
-$(BUILD_DIR)/sim_default/Vamu_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/tb/*.sv dv/tb/*.svh) dv/tb.f
-	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -Idv/tb -f $(RTL_LIST) -f dv/tb.f --top-module amu_tb \
-	  -Mdir $(BUILD_DIR)/sim_default > $(BUILD_DIR)/sim_default.log 2>&1 || \
-	  { tail -40 $(BUILD_DIR)/sim_default.log; exit 1; }
+# Builds run side by side, two compile jobs each.
+sim:
+	@$(MAKE) --no-print-directory -j $$(( ($(JOBS) + 1) / 2 )) $(SIM_BINS)
 
-$(BUILD_DIR)/sim_small/Vamu_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/tb/*.sv dv/tb/*.svh) dv/tb.f
+$(BUILD_DIR)/sim_%/Vamu_tb: $(SIM_DEPS)
 	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -Idv/tb -f $(RTL_LIST) -f dv/tb.f --top-module amu_tb \
-	  $(SMALL_PARAMS) -Mdir $(BUILD_DIR)/sim_small > $(BUILD_DIR)/sim_small.log 2>&1 || \
-	  { tail -40 $(BUILD_DIR)/sim_small.log; exit 1; }
+	  $(BUILD_PARAMS_$*) -Mdir $(BUILD_DIR)/sim_$* > $(BUILD_DIR)/sim_$*.log 2>&1 || \
+	  { tail -40 $(BUILD_DIR)/sim_$*.log; exit 1; }
 
 $(BUILD_DIR)/exec_unit/Vamu_exec_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f
 	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -f $(RTL_LIST) -f dv/unit/exec/tb.f --top-module amu_exec_tb \

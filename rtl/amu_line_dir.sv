@@ -8,49 +8,54 @@ module amu_line_dir
     parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER
     /* verilator lint_on VARHIDDEN */
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // REQUEST INTAKE
-    input  logic             dec_valid_i,
-    input  amu_dec_req_t     dec_req_i,
-    output logic             dec_ready_o,
+    input  logic                         dec_valid_i,
+    input  amu_dec_req_t                 dec_req_i,
+    output logic                         dec_ready_o,
     // ENTRY ALLOCATION
-    input  logic             entry_avail_i,      // one entry free
-    input  logic             entry_avail2_i,     // two entries free
-    input  entry_t           alloc_entry_i,
-    output logic             alloc_o,
-    output amu_issue_t       alloc_issue_o,
-    output logic             link_o,
-    output entry_t           link_prev_o,
+    input  logic                         entry_avail_i,      // one entry free
+    input  logic                         entry_avail2_i,     // two entries free
+    input  entry_t                       alloc_entry_i,
+    output logic                         alloc_o,
+    output amu_issue_t                   alloc_issue_o,
+    output logic                         link_o,
+    output entry_t                       link_prev_o,
     // HEAD READ
-    output entry_t           head_entry_o,
-    input  amu_issue_t       head_issue_i,
-    input  entry_t           head_next_i,
+    output entry_t                       head_entry_o,
+    input  amu_issue_t                   head_issue_i,
+    input  entry_t                       head_next_i,
     // EXECUTE
-    output amu_issue_t       issue_o,
-    input  amu_line_evt_t    line_evt_i,
+    output amu_issue_t                   issue_o,
+    input  amu_line_evt_t                line_evt_i,
     // COHERENT REQUESTER
-    output amu_fetch_req_t   fetch_o,
-    input  amu_grant_evt_t   grant_i,
-    output amu_fail_line_t   fail_line_o,
-    output amu_evict_req_t   evict_o,
-    input  logic             evict_ready_i,
-    input  amu_wb_ack_evt_t  wb_ack_i,
+    output amu_fetch_req_t               fetch_o,
+    input  amu_grant_evt_t               grant_i,
+    output amu_fail_line_t               fail_line_o,
+    output amu_evict_req_t               evict_o,
+    input  logic                         evict_ready_i,
+    input  amu_wb_ack_evt_t              wb_ack_i,
+    // WAIT MONITOR AND DRAIN
+    // Keyed lines are never evicted, and the drain evicts every idle line.
+    input  logic             [LINES-1:0] keyed_i,
+    output amu_slot_evt_t                release_o,
+    input  logic                         drain_i,
     // SNOOPS
-    input  amu_snp_lookup_t  snp_lookup_i,       // CAM lookup this cycle, ahead of I1
-    output snp_count_t       snp_busy_o,
-    output slot_t            snp_query_slot_o,
-    input  logic             snp_fetch_known_i,
-    output logic             snp_proto_err_o,
-    output amu_snp_pending_t snp_pending_o,
-    output amu_snp_answer_t  snp_answer_o,
-    input  logic             srsp_credit_i,
-    input  logic             srsp_flit_free_i,
-    output amu_snp_read_t    snp_read_o,
-    input  logic             snp_read_gnt_i,
+    input  amu_snp_lookup_t              snp_lookup_i,       // CAM lookup this cycle, ahead of I1
+    output snp_count_t                   snp_busy_o,
+    output slot_t                        snp_query_slot_o,
+    input  logic                         snp_fetch_known_i,
+    output logic                         snp_proto_err_o,
+    output amu_snp_pending_t             snp_pending_o,
+    output amu_snp_answer_t              snp_answer_o,
+    input  logic                         srsp_credit_i,
+    input  logic                         srsp_flit_free_i,
+    output amu_snp_read_t                snp_read_o,
+    input  logic                         snp_read_gnt_i,
     // STATUS
-    output logic             busy_o,
-    output logic             held_o
+    output logic                         busy_o,
+    output logic                         held_o
 );
 
   `include "amu_assert.svh"
@@ -122,7 +127,8 @@ module amu_line_dir
   logic [LINES-1:0] first_q;  // ready lines a snoop waits on
   logic [LINES-1:0] first_d;
 
-  // Decode errors wait in a chain of their own when E1 is taken.
+  // Decode errors and barrier ops wait in a side chain of their own when E1
+  // is taken. Barrier ops keep their arrival order through it.
   entry_t err_head_q;
   entry_t err_head_d;
   entry_t err_tail_q;
@@ -212,13 +218,14 @@ module amu_line_dir
 
   // I2 registers
   logic                   i2_valid_q;
+  logic                   i2_line_op_q;
   logic                   i2_hit_q;
   slot_idx_t              i2_slot_q;
   line_addr_t             i2_line_q;
   amu_issue_t             i2_issue_q;
 
   // I2 decisions
-  logic                   i2_is_err;
+  logic                   i2_side;
   logic                   i2_match;
   logic                   i2_fast;
   logic                   i2_append;
@@ -243,7 +250,7 @@ module amu_line_dir
   assign cam_slot = slot_idx_t'(onehot_to_slot(amu_pkg::LINES'(cam_hit)));
 
   // Two back-to-back misses to one line must share the slot that I2 is taking now.
-  assign i1_same_as_i2 = i2_valid_q && !i2_is_err && (i2_line_q == dec_req_i.line_addr);
+  assign i1_same_as_i2 = i2_valid_q && !i2_side && (i2_line_q == dec_req_i.line_addr);
   assign i1_hit = i1_same_as_i2 || (|cam_hit);
   assign i1_slot = i1_same_as_i2 ? i2_res_slot : cam_slot;
 
@@ -270,17 +277,19 @@ module amu_line_dir
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      i2_valid_q <= 1'b0;
-      i2_hit_q   <= 1'b0;
-      i2_slot_q  <= '0;
-      i2_line_q  <= '0;
-      i2_issue_q <= '0;
+      i2_valid_q   <= 1'b0;
+      i2_line_op_q <= 1'b0;
+      i2_hit_q     <= 1'b0;
+      i2_slot_q    <= '0;
+      i2_line_q    <= '0;
+      i2_issue_q   <= '0;
     end else if (i1_take) begin
-      i2_valid_q <= 1'b1;
-      i2_hit_q   <= i1_hit;
-      i2_slot_q  <= i1_slot;
-      i2_line_q  <= dec_req_i.line_addr;
-      i2_issue_q <= i1_issue;
+      i2_valid_q   <= 1'b1;
+      i2_line_op_q <= dec_req_i.line_op;
+      i2_hit_q     <= i1_hit;
+      i2_slot_q    <= i1_slot;
+      i2_line_q    <= dec_req_i.line_addr;
+      i2_issue_q   <= i1_issue;
     end else if (i2_go) begin
       i2_valid_q <= 1'b0;
     end
@@ -291,27 +300,27 @@ module amu_line_dir
   // changed it since the search.
   // A hit whose line took its Grant with error after the search joins the
   // failed chain. The request was on the port before that Grant, so it fails.
-  assign i2_is_err = i2_issue_q.status != ST_OK;
-  assign i2_match  = i2_hit_q && (line_valid[i2_slot_q] || failed_q[i2_slot_q]);
+  assign i2_side  = !i2_line_op_q;
+  assign i2_match = i2_hit_q && (line_valid[i2_slot_q] || failed_q[i2_slot_q]);
 
   always_comb begin
     i2_fast = 1'b0;
     if (i2_valid_q && !p2_valid && !hold) begin
-      i2_fast = i2_is_err || (i2_match && is_held(state_q[i2_slot_q]) && !nonempty_q[i2_slot_q] &&
-                              !closed_q[i2_slot_q]);
+      i2_fast = i2_side ? !err_nonempty_q : (i2_match && is_held(state_q[i2_slot_q]) &&
+                                             !nonempty_q[i2_slot_q] && !closed_q[i2_slot_q]);
     end
   end
 
-  assign i2_append = i2_valid_q && !i2_is_err && i2_match && !i2_fast;
-  assign i2_err_append = i2_valid_q && i2_is_err && !i2_fast;
-  assign i2_miss = i2_valid_q && !i2_is_err && !i2_match;
+  assign i2_append = i2_valid_q && !i2_side && i2_match && !i2_fast;
+  assign i2_err_append = i2_valid_q && i2_side && !i2_fast;
+  assign i2_miss = i2_valid_q && !i2_side && !i2_match;
 
   // A pending refetch owns the fetch port this cycle, so a miss waits.
   assign i2_alloc = i2_miss && alloc_avail_q && !refetch_valid_q && !snp_refetch.valid;
   assign i2_stall = i2_miss && !i2_alloc;
   assign i2_go = i2_valid_q && !i2_stall;
   assign i2_res_slot = i2_match ? i2_slot_q : alloc_slot_q;
-  assign i2_pin = slot_bit(i2_valid_q && !i2_is_err && i2_hit_q, i2_slot_q);
+  assign i2_pin = slot_bit(i2_valid_q && !i2_side && i2_hit_q, i2_slot_q);
 
   assign alloc_o = i2_go;
   always_comb begin
@@ -320,7 +329,7 @@ module amu_line_dir
   end
 
   assign link_o = (i2_append && nonempty_q[i2_slot_q]) || (i2_err_append && err_nonempty_q);
-  assign link_prev_o = i2_is_err ? err_tail_q : tail_q[i2_slot_q];
+  assign link_prev_o = i2_side ? err_tail_q : tail_q[i2_slot_q];
 
   // P2 HEAD READ AND ISSUE
   logic       p2_go;
@@ -360,11 +369,11 @@ module amu_line_dir
     end else if (i2_fast) begin
       issue_o       = i2_issue_q;
       issue_o.entry = alloc_entry_i;
-      issue_o.slot  = i2_is_err ? '0 : slot_t'(i2_slot_q);
+      issue_o.slot  = i2_side ? '0 : slot_t'(i2_slot_q);
     end
   end
 
-  assign line_issue = p2_line || (i2_fast && !i2_is_err);
+  assign line_issue = p2_line || (i2_fast && !i2_side);
 
   // SHADOW OF E1 TO E5
   logic [LINES-1:0] inflight;  // line op in E1 to E5
@@ -448,6 +457,9 @@ module amu_line_dir
   assign force_oh = slot_bit(snp_force, slot_idx_t'(snp_close_slot));
   assign release_oh = slot_bit(snp_release, slot_idx_t'(snp_release_slot));
 
+  assign release_o.valid = snp_release;
+  assign release_o.slot = snp_release_slot;
+
   // EVICTOR
   logic [LINES-1:0] held;
   logic [LINES-1:0] dirty;
@@ -460,7 +472,7 @@ module amu_line_dir
       held[s]  = is_held(state_q[s]);
       dirty[s] = state_q[s] == LINE_UNIQUE_DIRTY;
     end
-    evict_ok = held & ~nonempty_q & ~closed_q & ~inflight & ~i2_pin & ~snp_pin;
+    evict_ok = held & ~nonempty_q & ~closed_q & ~inflight & ~i2_pin & ~snp_pin & ~keyed_i;
   end
 
   amu_evictor #(
@@ -468,7 +480,7 @@ module amu_line_dir
   ) u_evictor (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .run_i        (spare_q < count_t'(EVICT_LOW_WATER)),
+      .run_i        (drain_i || (spare_q < count_t'(EVICT_LOW_WATER))),
       .evict_ok_i   (evict_ok),
       .use_i        (use_q),
       .dirty_i      (dirty),
@@ -495,7 +507,7 @@ module amu_line_dir
 
   assign alloc_oh = slot_bit(i2_alloc, alloc_slot_q);
   assign append_oh = slot_bit(i2_append, i2_slot_q);
-  assign touch_oh = alloc_oh | append_oh | slot_bit(i2_fast && !i2_is_err, i2_slot_q);
+  assign touch_oh = alloc_oh | append_oh | slot_bit(i2_fast && !i2_side, i2_slot_q);
   assign pop_oh = slot_bit(p2_line, p2_slot);
   assign grant_oh = slot_bit(grant_i.valid, slot_idx_t'(grant_i.slot));
 
@@ -839,8 +851,10 @@ module amu_line_dir
   end
 
   `AMU_ASSERT(CamOneHit, dec_valid_i |-> $onehot0(cam_hit))
-  `AMU_ASSERT(DecOkIsLineOp,
-              dec_valid_i && dec_req_i.status == ST_OK |-> dec_req_i.line_op && !dec_req_i.sync_op)
+  `AMU_ASSERT(DecOkHasClass,
+              dec_valid_i && dec_req_i.status == ST_OK |-> dec_req_i.line_op != dec_req_i.sync_op)
+  `AMU_ASSERT(DecErrHasNoClass,
+              dec_valid_i && dec_req_i.status != ST_OK |-> !dec_req_i.line_op && !dec_req_i.sync_op)
   `AMU_ASSERT(DecLineAddr,
               dec_valid_i |-> dec_req_i.line_addr == dec_req_i.flit.addr[ADDR_W-1:LINE_OFFSET_W])
   `AMU_ASSERT(DecAcceptHasEntry, i1_take |-> entry_avail_i)
@@ -883,7 +897,7 @@ module amu_line_dir
   `AMU_ASSERT(ForcedOnlyClosed, (forced_q & ~closed_q) == '0)
   `AMU_ASSERT(ClosedOnlyHeld, &closed_held)
   `AMU_ASSERT(ClosedIssueLetThrough, p2_line && closed_q[p2_slot] |-> forced_q[p2_slot] || p2_fill)
-  `AMU_ASSERT(NoFastToClosed, i2_fast && !i2_is_err |-> !closed_q[i2_slot_q])
+  `AMU_ASSERT(NoFastToClosed, i2_fast && !i2_side |-> !closed_q[i2_slot_q])
   `AMU_ASSERT(NoIssueInHold, hold |-> !issue_o.valid)
   `AMU_ASSERT(CloseOpenLine, snp_close |-> !closed_q[slot_idx_t'(snp_close_slot)])
   `AMU_ASSERT(ReleaseClosedHeld, snp_release |-> release_closed && release_held)

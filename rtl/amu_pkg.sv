@@ -276,6 +276,12 @@ package amu_pkg;
     slot_t slot;
   } amu_wb_ack_evt_t;
 
+  // A line slot named by an event, such as a line given up to a snoop
+  typedef struct packed {
+    logic  valid;
+    slot_t slot;
+  } amu_slot_evt_t;
+
   // A line whose Grant had an error, so requests still queued for it fail
   typedef struct packed {
     logic       valid;

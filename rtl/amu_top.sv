@@ -141,6 +141,10 @@ module amu_top
   amu_evict_req_t   evict;
   logic             evict_ready;
   amu_wb_ack_evt_t  wb_ack;
+  // Snoop releases are for the wait monitor, which is not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  amu_slot_evt_t    line_release;
+  /* verilator lint_on UNUSEDSIGNAL */
   amu_err_evt_t     err_evt;
   logic             lines_busy;
   logic             lines_held;
@@ -186,6 +190,9 @@ module amu_top
       .evict_o          (evict),
       .evict_ready_i    (evict_ready),
       .wb_ack_i         (wb_ack),
+      .keyed_i          ('0),
+      .release_o        (line_release),
+      .drain_i          (1'b0),
       .snp_lookup_i     (snp_lookup),
       .snp_busy_o       (snp_busy),
       .snp_query_slot_o (snp_query_slot),
