@@ -257,8 +257,21 @@ module amu_ingress
 
   // The class bits are set only for requests that decode without error, so an
   // error never reaches the line or barrier state.
+  // Barrier ops ignore their data, so it carries the barrier number for the
+  // sync engine in place of the address, which does not reach the pipeline.
+  amu_req_flit_t dec_flit;
+
+  always_comb begin
+    dec_flit = head_q;
+    if (is_sync) begin
+      dec_flit.data = '0;
+      dec_flit.data[BARRIER_ID_W-1:0] = head_q.addr[BARRIER_ID_W-1:0];
+      dec_flit.data[BARRIER_BAD_BIT] = |head_q.addr[ADDR_W-1:BARRIER_ID_W];
+    end
+  end
+
   assign dec_valid_o = head_valid_q;
-  assign dec_req_o.flit = head_q;
+  assign dec_req_o.flit = dec_flit;
   assign dec_req_o.status = status;
   assign dec_req_o.line_op = is_line && (status == ST_OK);
   assign dec_req_o.sync_op = is_sync && (status == ST_OK);

@@ -330,6 +330,61 @@ package amu_pkg;
   // Lines whose SnpResp is still to go, one per tracker
   typedef amu_snp_lookup_t [SNP_CREDITS-1:0] amu_snp_pending_t;
 
+  // SYNCHRONIZATION ENGINE
+  // Barrier ops reach the pipeline with the barrier number in the operand,
+  // and this bit set for an address of 64 or more.
+  localparam int unsigned BARRIER_BAD_BIT = BARRIER_ID_W;
+
+  // Sync op in E2: barrier arrive and wait, and the compare of an address wait
+  typedef struct packed {
+    logic        valid;
+    entry_t      entry;
+    amu_opcode_e opcode;       // OP_BARRIER_ARRIVE, OP_WAIT_BARRIER or OP_WAIT_ADDR
+    barrier_id_t barrier;
+    logic        barrier_bad;  // barrier number of 64 or more
+    gen_t        gen;          // generation of a barrier wait
+    slot_t       slot;         // word of an address wait
+    word_idx_t   word;
+    logic        equal;        // an address wait found its expected value
+  } amu_sync_op_t;
+
+  // Answer of the engine in the same cycle
+  typedef struct packed {
+    amu_status_e status;  // ST_OK, ST_NOT_PARKED or ST_ERR_BARRIER
+    data_t       data;
+    logic        park;    // the op parks and is answered when woken
+  } amu_sync_rsp_t;
+
+  // Monitor event in E3, in program order: a wait parks, or a line word is written
+  typedef struct packed {
+    logic        valid;
+    logic        park;
+    entry_t      entry;
+    logic        barrier_key;
+    barrier_id_t barrier;
+    slot_t       slot;
+    word_idx_t   word;
+  } amu_mon_evt_t;
+
+  // Barrier setup from the registers, one APB write access
+  typedef enum logic {
+    BAR_SETUP_CONFIG = 1'b0,
+    BAR_SETUP_GEN    = 1'b1
+  } amu_bar_setup_e;
+
+  typedef struct packed {
+    logic                  valid;
+    amu_bar_setup_e        kind;
+    barrier_id_t           barrier;
+    logic [APB_DATA_W-1:0] data;
+  } amu_bar_setup_t;
+
+  // A barrier whose waiters are woken
+  typedef struct packed {
+    logic        valid;
+    barrier_id_t barrier;
+  } amu_bar_wake_t;
+
   // ERROR EVENT, to the error status registers
   typedef struct packed {
     logic        valid;
