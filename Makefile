@@ -89,7 +89,15 @@ $(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.s
 	  -f dv/unit/exec/tb.f --top-module amu_exec_tb -Mdir $(BUILD_DIR)/exec_unit_macro \
 	  > $(BUILD_DIR)/exec_unit_macro.log 2>&1 || { tail -40 $(BUILD_DIR)/exec_unit_macro.log; exit 1; }
 
-unit: $(BUILD_DIR)/exec_unit/Vamu_exec_tb $(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb
+# The FP adder against the FADD vector files.
+FP_VECTORS := $(CURDIR)/dv/tests/cases
+$(BUILD_DIR)/fp_add_unit/Vamu_fp_add_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/fp_add/*.sv) dv/unit/fp_add/tb.f dv/tb/amu_tb_fp.svh
+	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -f $(RTL_LIST) -f dv/unit/fp_add/tb.f --top-module amu_fp_add_tb \
+	  '-DAMU_FP_VECTORS="$(FP_VECTORS)"' -Mdir $(BUILD_DIR)/fp_add_unit > $(BUILD_DIR)/fp_add_unit.log 2>&1 || \
+	  { tail -40 $(BUILD_DIR)/fp_add_unit.log; exit 1; }
+
+unit: $(BUILD_DIR)/exec_unit/Vamu_exec_tb $(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb \
+  $(BUILD_DIR)/fp_add_unit/Vamu_fp_add_tb
 
 # TEST
 # Runs every line of dv/tests.list and the unit benches. Tests named in
@@ -103,6 +111,9 @@ TEST_BUILD = $(shell awk '$$1 == "$(TEST)" { print $$2; exit }' dv/tests.list)
 test-one: $(RTL_LIST)
 	@if [ "$(TEST)" = exec_unit ] || [ "$(TEST)" = exec_unit_macro ]; then \
 	  $(MAKE) --no-print-directory unit RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
+	elif [ "$(TEST)" = fp_add_unit ]; then \
+	  $(MAKE) --no-print-directory $(BUILD_DIR)/fp_add_unit/Vamu_fp_add_tb \
+	    RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
 	else \
 	  $(MAKE) --no-print-directory $(BUILD_DIR)/sim_$(TEST_BUILD)/Vamu_tb \
 	    RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \

@@ -19,6 +19,9 @@ run_one() {
   if [ "$name" = exec_unit ] || [ "$name" = exec_unit_macro ]; then
     bin=$build_dir/$name/Vamu_exec_tb
     args=(+SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
+  elif [ "$name" = fp_add_unit ]; then
+    bin=$build_dir/fp_add_unit/Vamu_fp_add_tb
+    args=(+SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
   fi
   if [ ! -x "$bin" ]; then
     echo "missing binary $bin" > "$log"
@@ -37,12 +40,14 @@ run_one() {
 export -f run_one
 export log_dir build_dir
 
-# The exec unit bench runs as one more test on two seeds.
+# The exec unit bench runs as one more test on two seeds, and the FP adder
+# bench on one.
 {
   grep -v '^\s*#' dv/tests.list | grep -v '^\s*$'
   echo "exec_unit unit 1"
   echo "exec_unit unit 2"
   echo "exec_unit_macro unit 1"
+  echo "fp_add_unit unit 1"
 } | awk -v only="$only" 'only == "" || ($1 == only && !seen++)' > "$log_dir/selected.list"
 
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' < "$log_dir/selected.list"

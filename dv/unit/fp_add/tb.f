@@ -1,0 +1,2 @@
++incdir+dv/tb
+dv/unit/fp_add/amu_fp_add_tb.sv
