@@ -7,9 +7,11 @@ rtl/amu_ingress.sv
 rtl/amu_issue_pick.sv
 rtl/amu_evictor.sv
 rtl/amu_snoop.sv
+rtl/amu_line_chain.sv
 rtl/amu_line_dir.sv
 rtl/amu_rsp_send.sv
 rtl/amu_req_table.sv
+rtl/amu_fp_add.sv
 rtl/amu_exec.sv
 rtl/amu_coh_fifo.sv
 rtl/amu_coh_ram_fifo.sv
