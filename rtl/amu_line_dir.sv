@@ -1,12 +1,13 @@
-// Line directory with the tag CAM, the line records, request intake and the chain issue stage.
+// Line directory with the tag CAM, request intake, line states, slot allocation and eviction.
 module amu_line_dir
   import amu_pkg::*;
 #(
     // The package defaults are named on purpose
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned LINES = amu_pkg::LINES,
-    parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER
+    parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER,
     /* verilator lint_on VARHIDDEN */
+    parameter bit FP_EN = 1'b0
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -98,16 +99,8 @@ module amu_line_dir
   amu_line_state_e state_q[LINES];
   amu_line_state_e state_d[LINES];
   line_addr_t tag_q[LINES];
-  entry_t head_q[LINES];
-  entry_t head_d[LINES];
-  entry_t tail_q[LINES];
-  entry_t tail_d[LINES];
   fill_idx_t fill_idx_q[LINES];
   fill_idx_t fill_idx_d[LINES];
-  logic [LINES-1:0] nonempty_q;
-  logic [LINES-1:0] nonempty_d;
-  logic [LINES-1:0] single_q;  // exactly one entry in the chain
-  logic [LINES-1:0] single_d;
   logic [LINES-1:0] use_q;
   logic [LINES-1:0] use_d;
   logic [LINES-1:0] closed_q;  // a snoop closed the line
@@ -120,25 +113,6 @@ module amu_line_dir
   logic [LINES-1:0] failed_d;
   logic [LINES-1:0] fill_sent_q;  // head op of the fill has issued
   logic [LINES-1:0] fill_sent_d;
-  logic [LINES-1:0] ready_q;
-  logic [LINES-1:0] ready_d;
-  logic [LINES-1:0] fill_ready_q;
-  logic [LINES-1:0] fill_ready_d;
-  logic [LINES-1:0] first_q;  // ready lines a snoop waits on
-  logic [LINES-1:0] first_d;
-
-  // Decode errors and barrier ops wait in a side chain of their own when E1
-  // is taken. Barrier ops keep their arrival order through it.
-  entry_t err_head_q;
-  entry_t err_head_d;
-  entry_t err_tail_q;
-  entry_t err_tail_d;
-  logic err_nonempty_q;
-  logic err_nonempty_d;
-  logic err_single_q;
-  logic err_single_d;
-  logic err_ready_q;
-  logic err_ready_d;
 
   // Slot allocation and eviction bookkeeping
   logic alloc_avail_q;
@@ -152,15 +126,21 @@ module amu_line_dir
   slot_idx_t refetch_slot_q;
   slot_idx_t refetch_slot_d;
 
-  // Line ops in E1 to E5
-  logic [STAGES-1:0] shadow_valid_q;
-  slot_idx_t shadow_slot_q[STAGES];
+  // Chains and issue
+  logic [LINES-1:0] nonempty_q;
+  logic [LINES-1:0] nonempty_d;
+  logic [LINES-1:0] pop_oh;
+  logic line_issue;
+  logic [STAGES-1:0] stage_valid;
+  slot_t stage_slot[STAGES];
+  logic [LINES-1:0] inflight;  // line op in E1 to E5
+  logic [LINES-1:0] inflight_early;  // line op in E1 to E4
+  logic hold;  // no issue this cycle, so E1 is free for a snoop read next cycle
 
   logic busy_q;
   logic held_q;
 
   // SNOOP TRACKERS
-  slot_t stage_slot[STAGES];
   logic snp_pin_valid;
   slot_t snp_pin_slot;
   logic snp_close;
@@ -175,67 +155,40 @@ module amu_line_dir
   logic [LINES-1:0] force_oh;
   logic [LINES-1:0] release_oh;
 
-  // ISSUE PICK (P1)
-  logic [LINES-1:0] pick_oh;
-  logic pick_err;
-  logic p2_valid;
-  logic p2_err;
-  slot_t p2_slot_full;
-  slot_idx_t p2_slot;
-  logic hold;  // no issue this cycle, so E1 is free for a snoop read next cycle
-
-  amu_issue_pick #(
-      .LINES(LINES)
-  ) u_issue_pick (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .hold_i     (hold),
-      .ready_i    (ready_q),
-      .first_i    (first_q),
-      .fill_i     (fill_ready_q),
-      .err_ready_i(err_ready_q),
-      .pick_oh_o  (pick_oh),
-      .pick_err_o (pick_err),
-      .p2_valid_o (p2_valid),
-      .p2_err_o   (p2_err),
-      .p2_slot_o  (p2_slot_full)
-  );
-
-  assign p2_slot = slot_idx_t'(p2_slot_full);
-
   // I1 CAM SEARCH
   // A snoop takes the search port ahead of the request in I1, which waits.
   // The select is registered, so the key mux sits ahead of the compare.
-  line_addr_t             cam_key;
-  logic       [LINES-1:0] line_valid;
-  logic       [LINES-1:0] cam_hit;
-  slot_idx_t              cam_slot;
-  logic                   i1_same_as_i2;
-  logic                   i1_hit;
-  slot_idx_t              i1_slot;
-  amu_issue_t             i1_issue;
-  logic                   i1_take;
+  line_addr_t cam_key;
+  logic [LINES-1:0] line_valid;
+  logic [LINES-1:0] cam_hit;
+  slot_idx_t cam_slot;
+  logic i1_same_as_i2;
+  logic i1_hit;
+  slot_idx_t i1_slot;
+  amu_issue_t i1_issue;
+  logic i1_take;
 
   // I2 registers
-  logic                   i2_valid_q;
-  logic                   i2_line_op_q;
-  logic                   i2_hit_q;
-  slot_idx_t              i2_slot_q;
-  line_addr_t             i2_line_q;
-  amu_issue_t             i2_issue_q;
+  logic i2_valid_q;
+  logic i2_line_op_q;
+  logic i2_hit_q;
+  slot_idx_t i2_slot_q;
+  line_addr_t i2_line_q;
+  amu_issue_t i2_issue_q;
 
   // I2 decisions
-  logic                   i2_side;
-  logic                   i2_match;
-  logic                   i2_fast;
-  logic                   i2_append;
-  logic                   i2_err_append;
-  logic                   i2_miss;
-  logic                   i2_alloc;
-  logic                   i2_stall;
-  logic                   i2_go;
-  slot_idx_t              i2_res_slot;
-  logic       [LINES-1:0] i2_pin;
+  logic i2_side;
+  logic i2_match;
+  logic i2_fast_ok;
+  logic i2_fast;
+  logic i2_append;
+  logic i2_err_append;
+  logic i2_miss;
+  logic i2_alloc;
+  logic i2_stall;
+  logic i2_go;
+  slot_idx_t i2_res_slot;
+  logic [LINES-1:0] i2_pin;
 
   assign cam_key = snp_lookup_i.valid ? snp_lookup_i.line_addr : dec_req_i.line_addr;
 
@@ -300,16 +253,10 @@ module amu_line_dir
   // changed it since the search.
   // A hit whose line took its Grant with error after the search joins the
   // failed chain. The request was on the port before that Grant, so it fails.
-  assign i2_side  = !i2_line_op_q;
+  assign i2_side = !i2_line_op_q;
   assign i2_match = i2_hit_q && (line_valid[i2_slot_q] || failed_q[i2_slot_q]);
 
-  always_comb begin
-    i2_fast = 1'b0;
-    if (i2_valid_q && !p2_valid && !hold) begin
-      i2_fast = i2_side ? !err_nonempty_q : (i2_match && is_held(state_q[i2_slot_q]) &&
-                                             !nonempty_q[i2_slot_q] && !closed_q[i2_slot_q]);
-    end
-  end
+  assign i2_fast_ok = i2_side || (i2_match && is_held(state_q[i2_slot_q]) && !closed_q[i2_slot_q]);
 
   assign i2_append = i2_valid_q && !i2_side && i2_match && !i2_fast;
   assign i2_err_append = i2_valid_q && i2_side && !i2_fast;
@@ -328,88 +275,69 @@ module amu_line_dir
     alloc_issue_o.entry = alloc_entry_i;
   end
 
-  assign link_o = (i2_append && nonempty_q[i2_slot_q]) || (i2_err_append && err_nonempty_q);
-  assign link_prev_o = i2_side ? err_tail_q : tail_q[i2_slot_q];
 
-  // P2 HEAD READ AND ISSUE
-  logic       p2_go;
-  logic       p2_line;
-  logic       p2_fill;
-  logic       p2_next_is_tail;
-  amu_issue_t p2_issue;
-  logic       line_issue;
+  // Events of this cycle
+  logic [LINES-1:0] alloc_oh;
+  logic [LINES-1:0] append_oh;
+  logic [LINES-1:0] touch_oh;
+  logic [LINES-1:0] grant_oh;
+  logic [LINES-1:0] evt_oh;
+  logic [LINES-1:0] wb_oh;
+  logic [LINES-1:0] evict_oh;
+  logic [LINES-1:0] cleanup_oh;
+  logic             wb_refetch;
+  logic             cleanup;
 
-  // A pick made before its line closed is dropped here, unless it is the op
-  // the snoop lets through or the fill head.
-  assign p2_go = p2_valid && !hold;
-  assign p2_fill = (state_q[p2_slot] == LINE_FILLING) && !fill_sent_q[p2_slot];
-  assign p2_line = p2_go && !p2_err && (!closed_q[p2_slot] || forced_q[p2_slot] || p2_fill);
-  assign head_entry_o = p2_err ? err_head_q : head_q[p2_slot];
-  assign p2_next_is_tail = head_next_i == (p2_err ? err_tail_q : tail_q[p2_slot]);
+  // CHAINS AND ISSUE
+  logic [LINES-1:0] open_q;
+  logic [LINES-1:0] open_d;
+  logic [LINES-1:0] fill_pending_q;
+  logic [LINES-1:0] fill_pending_d;
 
-  always_comb begin
-    p2_issue            = head_issue_i;
-    p2_issue.valid      = 1'b1;
-    p2_issue.entry      = head_entry_o;
-    p2_issue.slot       = p2_err ? '0 : p2_slot_full;
-    p2_issue.from_table = 1'b1;
-    p2_issue.payload    = '0;
-    p2_issue.fill       = p2_line && p2_fill;
-    p2_issue.fill_idx   = p2_fill ? fill_idx_q[p2_slot] : '0;
-    if (p2_line && failed_q[p2_slot]) begin
-      p2_issue.status = ST_ERR_FETCH;
-    end
-  end
-
-  // Table issue has E1 first, and the fast path takes it only in a free cycle.
-  always_comb begin
-    issue_o = '0;
-    if (p2_line || (p2_go && p2_err)) begin
-      issue_o = p2_issue;
-    end else if (i2_fast) begin
-      issue_o       = i2_issue_q;
-      issue_o.entry = alloc_entry_i;
-      issue_o.slot  = i2_side ? '0 : slot_t'(i2_slot_q);
-    end
-  end
-
-  assign line_issue = p2_line || (i2_fast && !i2_side);
-
-  // SHADOW OF E1 TO E5
-  logic [LINES-1:0] inflight;  // line op in E1 to E5
-  logic [LINES-1:0] inflight_early;  // line op in E1 to E4
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_valid_q <= '0;
-      for (int k = 0; k < STAGES; k++) begin
-        shadow_slot_q[k] <= '0;
-      end
-    end else begin
-      shadow_valid_q[0] <= line_issue;
-      shadow_slot_q[0]  <= slot_idx_t'(issue_o.slot);
-      for (int k = 1; k < STAGES; k++) begin
-        shadow_valid_q[k] <= shadow_valid_q[k-1];
-        shadow_slot_q[k]  <= shadow_slot_q[k-1];
-      end
-    end
-  end
-
-  always_comb begin
-    inflight_early = '0;
-    for (int k = 0; k < STAGES - 1; k++) begin
-      inflight_early = inflight_early | slot_bit(shadow_valid_q[k], shadow_slot_q[k]);
-    end
-    inflight = inflight_early | slot_bit(shadow_valid_q[STAGES-1], shadow_slot_q[STAGES-1]);
-  end
+  amu_line_chain #(
+      .LINES (LINES),
+      .FP_EN (FP_EN),
+      .STAGES(STAGES)
+  ) u_line_chain (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .i2_valid_i      (i2_valid_q),
+      .i2_side_i       (i2_side),
+      .i2_slot_i       (slot_t'(i2_slot_q)),
+      .i2_issue_i      (i2_issue_q),
+      .i2_fast_ok_i    (i2_fast_ok),
+      .i2_fast_o       (i2_fast),
+      .add_oh_i        (alloc_oh | append_oh),
+      .err_add_i       (i2_err_append),
+      .alloc_entry_i   (alloc_entry_i),
+      .link_o          (link_o),
+      .link_prev_o     (link_prev_o),
+      .nonempty_q_o    (nonempty_q),
+      .nonempty_d_o    (nonempty_d),
+      .hold_i          (hold),
+      .open_q_i        (open_q),
+      .open_d_i        (open_d),
+      .closed_q_i      (closed_q),
+      .closed_d_i      (closed_d),
+      .forced_q_i      (forced_q),
+      .forced_d_i      (forced_d),
+      .fill_pending_q_i(fill_pending_q),
+      .fill_pending_d_i(fill_pending_d),
+      .failed_q_i      (failed_q),
+      .fill_idx_i      (fill_idx_q),
+      .pop_oh_o        (pop_oh),
+      .head_entry_o    (head_entry_o),
+      .head_issue_i    (head_issue_i),
+      .head_next_i     (head_next_i),
+      .issue_o         (issue_o),
+      .line_issue_o    (line_issue),
+      .stage_valid_o   (stage_valid),
+      .stage_slot_o    (stage_slot),
+      .inflight_o      (inflight),
+      .inflight_early_o(inflight_early)
+  );
 
   // SNOOPS
-  always_comb begin
-    for (int k = 0; k < STAGES; k++) begin
-      stage_slot[k] = slot_t'(shadow_slot_q[k]);
-    end
-  end
-
   amu_snoop #(
       .LINES (LINES),
       .STAGES(STAGES)
@@ -424,7 +352,7 @@ module amu_line_dir
       .nonempty_i      (nonempty_q),
       .forced_i        (forced_q),
       .evict_dirty_i   (evict_dirty_q),
-      .stage_valid_i   (shadow_valid_q),
+      .stage_valid_i   (stage_valid),
       .stage_slot_i    (stage_slot),
       .issue_valid_i   (line_issue),
       .issue_slot_i    (issue_o.slot),
@@ -493,22 +421,9 @@ module amu_line_dir
   );
 
   // EVENTS OF THIS CYCLE
-  logic [LINES-1:0] alloc_oh;
-  logic [LINES-1:0] append_oh;
-  logic [LINES-1:0] touch_oh;
-  logic [LINES-1:0] pop_oh;
-  logic [LINES-1:0] grant_oh;
-  logic [LINES-1:0] evt_oh;
-  logic [LINES-1:0] wb_oh;
-  logic [LINES-1:0] evict_oh;
-  logic [LINES-1:0] cleanup_oh;
-  logic             wb_refetch;
-  logic             cleanup;
-
   assign alloc_oh = slot_bit(i2_alloc, alloc_slot_q);
   assign append_oh = slot_bit(i2_append, i2_slot_q);
   assign touch_oh = alloc_oh | append_oh | slot_bit(i2_fast && !i2_side, i2_slot_q);
-  assign pop_oh = slot_bit(p2_line, p2_slot);
   assign grant_oh = slot_bit(grant_i.valid, slot_idx_t'(grant_i.slot));
 
   // Requests still queued at the port for a failed line fail with it.
@@ -518,67 +433,10 @@ module amu_line_dir
   assign wb_oh = slot_bit(wb_ack_i.valid, slot_idx_t'(wb_ack_i.slot));
   assign evict_oh = slot_bit(evict_o.valid, slot_idx_t'(evict_o.slot));
 
-  // CHAINS
-  // Head and tail change only here. An append that meets the pop of the last
-  // entry makes the new entry the head.
-  always_comb begin
-    for (int s = 0; s < LINES; s++) begin
-      head_d[s] = head_q[s];
-      tail_d[s] = tail_q[s];
-      nonempty_d[s] = nonempty_q[s];
-      single_d[s] = single_q[s];
-      if (pop_oh[s]) begin
-        if (single_q[s]) begin
-          nonempty_d[s] = 1'b0;
-          single_d[s]   = 1'b0;
-        end else begin
-          head_d[s]   = head_next_i;
-          single_d[s] = p2_next_is_tail;
-        end
-      end
-      if (alloc_oh[s] || append_oh[s]) begin
-        tail_d[s] = alloc_entry_i;
-        if (nonempty_d[s]) begin
-          single_d[s] = 1'b0;
-        end else begin
-          head_d[s]     = alloc_entry_i;
-          nonempty_d[s] = 1'b1;
-          single_d[s]   = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    err_head_d = err_head_q;
-    err_tail_d = err_tail_q;
-    err_nonempty_d = err_nonempty_q;
-    err_single_d = err_single_q;
-    if (p2_go && p2_err) begin
-      if (err_single_q) begin
-        err_nonempty_d = 1'b0;
-        err_single_d   = 1'b0;
-      end else begin
-        err_head_d   = head_next_i;
-        err_single_d = p2_next_is_tail;
-      end
-    end
-    if (i2_err_append) begin
-      err_tail_d = alloc_entry_i;
-      if (err_nonempty_d) begin
-        err_single_d = 1'b0;
-      end else begin
-        err_head_d     = alloc_entry_i;
-        err_nonempty_d = 1'b1;
-        err_single_d   = 1'b1;
-      end
-    end
-  end
-
   // FAILED LINE RELEASE
   // The last ERR_FETCH op of a failed line leaves E5 with nothing behind it.
   assign cleanup_oh = slot_bit(
-      shadow_valid_q[STAGES-1], shadow_slot_q[STAGES-1]
+      stage_valid[STAGES-1], slot_idx_t'(stage_slot[STAGES-1])
   ) & failed_q & ~nonempty_q & ~inflight_early;
   assign cleanup = |cleanup_oh;
 
@@ -616,7 +474,7 @@ module amu_line_dir
         end
       end
 
-      if (pop_oh[s] && p2_fill) begin
+      if (pop_oh[s] && fill_pending_q[s]) begin
         fill_sent_d[s] = 1'b1;
       end
       if (pop_oh[s]) begin
@@ -659,28 +517,23 @@ module amu_line_dir
     end
   end
 
-  // READY VECTOR
-  // A line picked now whose next P2 read takes its last entry, its fill head
-  // or its forced op is not offered to the next pick. During a hold the line
-  // waiting in P2 is the one picked.
-  logic [LINES-1:0] next_p2_oh;
-  logic             next_p2_err;
-
-  assign next_p2_oh  = hold ? slot_bit(p2_valid && !p2_err, p2_slot) : pick_oh;
-  assign next_p2_err = hold ? (p2_valid && p2_err) : pick_err;
+  // ISSUE OFFERS
+  // A line may issue when it is Filling with its fill head waiting, or held or
+  // failed, and not closed unless its forced op or fill head is waiting.
+  always_comb begin
+    for (int s = 0; s < LINES; s++) begin
+      fill_pending_q[s] = (state_q[s] == LINE_FILLING) && !fill_sent_q[s];
+      open_q[s] = (!closed_q[s] || forced_q[s] || fill_pending_q[s])
+          && (held[s] || fill_pending_q[s] || failed_q[s]);
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
-      logic fill_pending;
-      logic base;
-      fill_pending = (state_d[s] == LINE_FILLING) && !fill_sent_d[s];
-      base = nonempty_d[s] && (!closed_d[s] || forced_d[s] || fill_pending) &&
-          (is_held(state_d[s]) || fill_pending || failed_d[s]);
-      ready_d[s] = base && !(next_p2_oh[s] && (single_d[s] || fill_pending || forced_d[s]));
-      fill_ready_d[s] = ready_d[s] && fill_pending;
-      first_d[s] = ready_d[s] && closed_d[s];
+      fill_pending_d[s] = (state_d[s] == LINE_FILLING) && !fill_sent_d[s];
+      open_d[s] = (!closed_d[s] || forced_d[s] || fill_pending_d[s]) &&
+          (is_held(state_d[s]) || fill_pending_d[s] || failed_d[s]);
     end
-    err_ready_d = err_nonempty_d && !(next_p2_err && err_single_d);
   end
 
   // SLOT ALLOCATION
@@ -747,26 +600,14 @@ module amu_line_dir
     if (!rst_ni) begin
       for (int s = 0; s < LINES; s++) begin
         state_q[s]    <= LINE_INVALID;
-        head_q[s]     <= '0;
-        tail_q[s]     <= '0;
         fill_idx_q[s] <= '0;
       end
-      nonempty_q      <= '0;
-      single_q        <= '0;
       use_q           <= '0;
       closed_q        <= '0;
       forced_q        <= '0;
       evict_dirty_q   <= '0;
       failed_q        <= '0;
       fill_sent_q     <= '0;
-      ready_q         <= '0;
-      fill_ready_q    <= '0;
-      first_q         <= '0;
-      err_head_q      <= '0;
-      err_tail_q      <= '0;
-      err_nonempty_q  <= 1'b0;
-      err_single_q    <= 1'b0;
-      err_ready_q     <= 1'b0;
       alloc_avail_q   <= 1'b0;
       alloc_slot_q    <= '0;
       spare_q         <= count_t'(LINES);
@@ -777,26 +618,14 @@ module amu_line_dir
     end else begin
       for (int s = 0; s < LINES; s++) begin
         state_q[s]    <= state_d[s];
-        head_q[s]     <= head_d[s];
-        tail_q[s]     <= tail_d[s];
         fill_idx_q[s] <= fill_idx_d[s];
       end
-      nonempty_q      <= nonempty_d;
-      single_q        <= single_d;
       use_q           <= use_d;
       closed_q        <= closed_d;
       forced_q        <= forced_d;
       evict_dirty_q   <= evict_dirty_d;
       failed_q        <= failed_d;
       fill_sent_q     <= fill_sent_d;
-      ready_q         <= ready_d;
-      fill_ready_q    <= fill_ready_d;
-      first_q         <= first_d;
-      err_head_q      <= err_head_d;
-      err_tail_q      <= err_tail_d;
-      err_nonempty_q  <= err_nonempty_d;
-      err_single_q    <= err_single_d;
-      err_ready_q     <= err_ready_d;
       alloc_avail_q   <= alloc_avail_d;
       alloc_slot_q    <= alloc_slot_d;
       spare_q         <= spare_d;
@@ -820,17 +649,18 @@ module amu_line_dir
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic      [LINES-1:0] chain_ok;
   logic      [LINES-1:0] fetching_has_chain;
   logic      [LINES-1:0] fail_only_fetching;
   logic      [LINES-1:0] wb_pending_match;
   logic      [LINES-1:0] closed_held;
   slot_idx_t             release_idx;
+  slot_idx_t             issue_idx;
   logic                  release_closed;
   logic                  release_held;
   count_t                spare_count;
 
   assign release_idx = slot_idx_t'(snp_release_slot);
+  assign issue_idx = slot_idx_t'(issue_o.slot);
   assign release_closed = closed_q[release_idx] || close_oh[release_idx];
   assign release_held = held[release_idx] || (evt_oh[release_idx] && line_evt_i.fill);
 
@@ -838,8 +668,6 @@ module amu_line_dir
     spare_count = '0;
     wb_pending_match = '0;
     for (int s = 0; s < LINES; s++) begin
-      chain_ok[s] = single_q[s] ? (nonempty_q[s] && head_q[s] == tail_q[s])
-                                : (!nonempty_q[s] || head_q[s] != tail_q[s]);
       fetching_has_chain[s] = (state_q[s] != LINE_FETCHING) || failed_q[s] || nonempty_q[s];
       fail_only_fetching[s] = !failed_q[s] || (state_q[s] == LINE_FETCHING);
       wb_pending_match[s] = (state_q[s] == LINE_EVICTING) && (tag_q[s] == fetch_o.line_addr);
@@ -860,21 +688,16 @@ module amu_line_dir
   `AMU_ASSERT(DecAcceptHasEntry, i1_take |-> entry_avail_i)
   `AMU_ASSERT(I2HeldWhileStalled, i2_stall |=> i2_valid_q && $stable(i2_line_q) && $stable
                                   (i2_issue_q))
-  `AMU_ASSERT(ChainHeadTail, &chain_ok)
-  `AMU_ASSERT(ErrChainHeadTail, !err_single_q || (err_nonempty_q && err_head_q == err_tail_q))
   `AMU_ASSERT(FetchingHasChain, &fetching_has_chain)
   `AMU_ASSERT(FailedOnlyFetching, &fail_only_fetching)
   `AMU_ASSERT(FailedAppendNotCleaned, i2_append && failed_q[i2_slot_q] |-> !cleanup_oh[i2_slot_q])
   `AMU_ASSERT(SpareCount, spare_q == spare_count)
   `AMU_ASSERT(AllocSlotInvalid, alloc_avail_q |-> state_q[alloc_slot_q] == LINE_INVALID)
-  `AMU_ASSERT(PopNonEmpty, p2_line |-> nonempty_q[p2_slot])
-  `AMU_ASSERT(PopErrNonEmpty, p2_go && p2_err |-> err_nonempty_q)
-  `AMU_ASSERT(OneIssue, !(p2_valid && i2_fast))
-  `AMU_ASSERT(
-      IssueToHeldLine,
-      issue_o.valid && line_issue && issue_o.status == ST_OK |-> held[p2_line?p2_slot : i2_slot_q] || p2_fill)
-  `AMU_ASSERT(FillWithHead, p2_line && p2_fill |-> !failed_q[p2_slot])
-  `AMU_ASSERT(FilledLineQuiet, p2_line && state_q[p2_slot] == LINE_FILLING |-> p2_fill)
+  `AMU_ASSERT(IssueToHeldLine,
+              line_issue && issue_o.status == ST_OK |-> held[issue_idx] || issue_o.fill)
+  `AMU_ASSERT(FillWithHead, issue_o.valid && issue_o.fill |-> line_issue && !failed_q[issue_idx])
+  `AMU_ASSERT(FilledLineQuiet, line_issue && state_q[issue_idx] == LINE_FILLING |-> issue_o.fill)
+  `AMU_ASSERT(AllocChainEmpty, i2_alloc |-> !nonempty_q[alloc_slot_q])
   `AMU_ASSERT(EvictHeldIdle, evict_o.valid |-> evict_ok[slot_idx_t'(evict_o.slot)])
   `AMU_ASSERT(EvictNotPinned, evict_o.valid |-> !i2_pin[slot_idx_t'(evict_o.slot)])
   `AMU_ASSERT(EvictNotInFlight, evict_o.valid |-> !inflight[slot_idx_t'(evict_o.slot)])
@@ -896,9 +719,9 @@ module amu_line_dir
               snp_refetch.valid |-> state_q[slot_idx_t'(snp_refetch.slot)] == LINE_FETCHING)
   `AMU_ASSERT(ForcedOnlyClosed, (forced_q & ~closed_q) == '0)
   `AMU_ASSERT(ClosedOnlyHeld, &closed_held)
-  `AMU_ASSERT(ClosedIssueLetThrough, p2_line && closed_q[p2_slot] |-> forced_q[p2_slot] || p2_fill)
+  `AMU_ASSERT(ClosedIssueLetThrough,
+              line_issue && closed_q[issue_idx] |-> forced_q[issue_idx] || issue_o.fill)
   `AMU_ASSERT(NoFastToClosed, i2_fast && !i2_side |-> !closed_q[i2_slot_q])
-  `AMU_ASSERT(NoIssueInHold, hold |-> !issue_o.valid)
   `AMU_ASSERT(CloseOpenLine, snp_close |-> !closed_q[slot_idx_t'(snp_close_slot)])
   `AMU_ASSERT(ReleaseClosedHeld, snp_release |-> release_closed && release_held)
   `AMU_ASSERT(EvictNotClosed, evict_o.valid |-> !closed_q[slot_idx_t'(evict_o.slot)])
@@ -908,10 +731,8 @@ module amu_line_dir
   `AMU_ASSERT_KNOWN(FetchValidKnown, fetch_o.valid)
   `AMU_ASSERT_KNOWN(EvictValidKnown, evict_o.valid)
 
-  `AMU_COVER(AppendMeetsLastPop, |(pop_oh & append_oh & single_q))
   `AMU_COVER(RefetchAfterWriteBack, wb_refetch)
   `AMU_COVER(MissStalled, i2_stall)
-  `AMU_COVER(SameLinePickedTwice, p2_line && pick_oh[p2_slot])
 `endif
 
 endmodule

@@ -165,7 +165,8 @@ module amu_top
 
   amu_line_dir #(
       .LINES          (LINES),
-      .EVICT_LOW_WATER(EVICT_LOW_WATER)
+      .EVICT_LOW_WATER(EVICT_LOW_WATER),
+      .FP_EN          (FP_EN)
   ) u_line_dir (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),

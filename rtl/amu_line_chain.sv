@@ -1,0 +1,501 @@
+// Chain records per line and for the side chain, the two-stage table issue and the shadow of E1 to E5.
+module amu_line_chain
+  import amu_pkg::*;
+#(
+    // The package default is named on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned LINES  = amu_pkg::LINES,
+    /* verilator lint_on VARHIDDEN */
+    parameter bit          FP_EN  = 1'b0,
+    parameter int unsigned STAGES = 5
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    // I2 REQUEST
+    input  logic                    i2_valid_i,
+    input  logic                    i2_side_i,                 // decode error or barrier op
+    input  slot_t                   i2_slot_i,
+    input  amu_issue_t              i2_issue_i,
+    input  logic                    i2_fast_ok_i,              // matched line held and open
+    output logic                    i2_fast_o,
+    // APPENDS
+    input  logic       [ LINES-1:0] add_oh_i,                  // line takes the new entry
+    input  logic                    err_add_i,                 // side chain takes the new entry
+    input  entry_t                  alloc_entry_i,
+    output logic                    link_o,
+    output entry_t                  link_prev_o,
+    output logic       [ LINES-1:0] nonempty_q_o,
+    output logic       [ LINES-1:0] nonempty_d_o,
+    // LINE STATE
+    input  logic                    hold_i,                    // no issue this cycle
+    input  logic       [ LINES-1:0] open_q_i,                  // state lets the line issue
+    input  logic       [ LINES-1:0] open_d_i,
+    input  logic       [ LINES-1:0] closed_q_i,
+    input  logic       [ LINES-1:0] closed_d_i,
+    input  logic       [ LINES-1:0] forced_q_i,
+    input  logic       [ LINES-1:0] forced_d_i,
+    input  logic       [ LINES-1:0] fill_pending_q_i,          // Filling, fill head not issued
+    input  logic       [ LINES-1:0] fill_pending_d_i,
+    input  logic       [ LINES-1:0] failed_q_i,
+    input  fill_idx_t               fill_idx_i      [ LINES],
+    output logic       [ LINES-1:0] pop_oh_o,
+    // HEAD READ
+    output entry_t                  head_entry_o,
+    input  amu_issue_t              head_issue_i,
+    input  entry_t                  head_next_i,
+    // EXECUTE
+    output amu_issue_t              issue_o,
+    output logic                    line_issue_o,
+    output logic       [STAGES-1:0] stage_valid_o,
+    output slot_t                   stage_slot_o    [STAGES],
+    output logic       [ LINES-1:0] inflight_o,                // line op in E1 to E5
+    output logic       [ LINES-1:0] inflight_early_o           // line op in E1 to E4
+);
+
+  `include "amu_assert.svh"
+
+  localparam int unsigned SLOT_IW = $clog2(LINES);
+
+  typedef logic [SLOT_IW-1:0] slot_idx_t;
+
+  function automatic logic [LINES-1:0] slot_bit(input logic valid, input slot_idx_t idx);
+    return valid ? (LINES)'(1) << idx : '0;
+  endfunction
+
+  // CHAIN RECORDS
+  entry_t                 head_q                                      [ LINES];
+  entry_t                 head_d                                      [ LINES];
+  entry_t                 tail_q                                      [ LINES];
+  entry_t                 tail_d                                      [ LINES];
+  logic      [ LINES-1:0] nonempty_q;
+  logic      [ LINES-1:0] nonempty_d;
+  logic      [ LINES-1:0] single_q;  // exactly one entry in the chain
+  logic      [ LINES-1:0] single_d;
+  logic      [ LINES-1:0] ready_q;
+  logic      [ LINES-1:0] ready_d;
+  logic      [ LINES-1:0] fill_ready_q;
+  logic      [ LINES-1:0] fill_ready_d;
+  logic      [ LINES-1:0] first_q;  // ready lines a snoop waits on
+  logic      [ LINES-1:0] first_d;
+
+  // Decode errors and barrier ops wait in a side chain of their own when E1
+  // is taken. Barrier ops keep their arrival order through it.
+  entry_t                 err_head_q;
+  entry_t                 err_head_d;
+  entry_t                 err_tail_q;
+  entry_t                 err_tail_d;
+  logic                   err_nonempty_q;
+  logic                   err_nonempty_d;
+  logic                   err_single_q;
+  logic                   err_single_d;
+  logic                   err_ready_q;
+  logic                   err_ready_d;
+
+  // Line ops in E1 to E5
+  logic      [STAGES-1:0] shadow_valid_q;
+  slot_idx_t              shadow_slot_q                               [STAGES];
+
+  // ISSUE PICK (P1)
+  logic      [ LINES-1:0] pick_oh;
+  logic                   pick_err;
+  logic                   p2_valid;
+  logic                   p2_err;
+  slot_t                  p2_slot_full;
+  slot_idx_t              p2_slot;
+
+  amu_issue_pick #(
+      .LINES(LINES)
+  ) u_issue_pick (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .hold_i     (hold_i),
+      .ready_i    (ready_q),
+      .first_i    (first_q),
+      .fill_i     (fill_ready_q),
+      .err_ready_i(err_ready_q),
+      .pick_oh_o  (pick_oh),
+      .pick_err_o (pick_err),
+      .p2_valid_o (p2_valid),
+      .p2_err_o   (p2_err),
+      .p2_slot_o  (p2_slot_full)
+  );
+
+  assign p2_slot = slot_idx_t'(p2_slot_full);
+
+  // FP ADD HAZARD
+  // The sum of an FP add exists only at the end of its E4, so an op that
+  // overlaps it in slot, word and lane must not issue in the two cycles after
+  // it. The table op is dropped in P2 and its line stays ready, so the pick
+  // goes on to other lines meanwhile. The I2 op appends to its chain.
+  logic       p2_hazard;
+  logic       i2_hazard;
+
+  // P2 HEAD READ AND ISSUE
+  logic       p2_go;
+  logic       p2_line;
+  logic       p2_fill;
+  logic       p2_next_is_tail;
+  amu_issue_t p2_issue;
+  logic       i2_fast;
+  logic       line_issue;
+
+  // A pick made before its line closed is dropped here, unless it is the op
+  // the snoop lets through or the fill head.
+  assign p2_go = p2_valid && !hold_i;
+  assign p2_fill = fill_pending_q_i[p2_slot];
+  assign p2_line = p2_go && !p2_err && (!closed_q_i[p2_slot] || forced_q_i[p2_slot] || p2_fill)
+      && !p2_hazard;
+  assign p2_next_is_tail = head_next_i == (p2_err ? err_tail_q : tail_q[p2_slot]);
+
+  always_comb begin
+    p2_issue            = head_issue_i;
+    p2_issue.valid      = 1'b1;
+    p2_issue.entry      = head_entry_o;
+    p2_issue.slot       = p2_err ? '0 : p2_slot_full;
+    p2_issue.from_table = 1'b1;
+    p2_issue.payload    = '0;
+    p2_issue.fill       = p2_line && p2_fill;
+    p2_issue.fill_idx   = p2_fill ? fill_idx_i[p2_slot] : '0;
+    if (p2_line && failed_q_i[p2_slot]) begin
+      p2_issue.status = ST_ERR_FETCH;
+    end
+  end
+
+  // I2 fast path
+  always_comb begin
+    i2_fast = 1'b0;
+    if (i2_valid_i && !p2_valid && !hold_i) begin
+      i2_fast = i2_side_i ? !err_nonempty_q
+                          : (i2_fast_ok_i && !nonempty_q[slot_idx_t'(i2_slot_i)] && !i2_hazard);
+    end
+  end
+
+  // Table issue has E1 first, and the fast path takes it only in a free cycle.
+  always_comb begin
+    issue_o = '0;
+    if (p2_line || (p2_go && p2_err)) begin
+      issue_o = p2_issue;
+    end else if (i2_fast) begin
+      issue_o       = i2_issue_i;
+      issue_o.entry = alloc_entry_i;
+      issue_o.slot  = i2_side_i ? '0 : i2_slot_i;
+    end
+  end
+
+  assign line_issue = p2_line || (i2_fast && !i2_side_i);
+  assign i2_fast_o = i2_fast;
+  assign line_issue_o = line_issue;
+  assign pop_oh_o = slot_bit(p2_line, p2_slot);
+
+  // P2 HEAD REGISTER
+  // The head entry of the line going to P2 is taken here, so that P2 reads
+  // the table from a flop. A line picked while its P2 op issues takes the
+  // next entry read in this cycle. During a hold the line in P2 is the one
+  // going to P2.
+  logic   [LINES-1:0] next_p2_oh;
+  logic               next_p2_err;
+  entry_t             picked_head;
+  logic               repick;
+  entry_t             p2_head_q;
+  entry_t             p2_head_d;
+
+  assign next_p2_oh  = hold_i ? slot_bit(p2_valid && !p2_err, p2_slot) : pick_oh;
+  assign next_p2_err = hold_i ? (p2_valid && p2_err) : pick_err;
+
+  always_comb begin
+    picked_head = '0;
+    for (int s = 0; s < LINES; s++) begin
+      picked_head = picked_head | (next_p2_oh[s] ? head_q[s] : '0);
+    end
+  end
+
+  assign repick = p2_line && next_p2_oh[p2_slot];
+
+  always_comb begin
+    if (next_p2_err) begin
+      p2_head_d = err_head_d;
+    end else if (repick) begin
+      p2_head_d = head_next_i;
+    end else begin
+      p2_head_d = picked_head;
+    end
+  end
+
+  assign head_entry_o = p2_head_q;
+
+  // CHAINS
+  // Head and tail change only here. An append that meets the pop of the last
+  // entry makes the new entry the head.
+  always_comb begin
+    for (int s = 0; s < LINES; s++) begin
+      head_d[s] = head_q[s];
+      tail_d[s] = tail_q[s];
+      nonempty_d[s] = nonempty_q[s];
+      single_d[s] = single_q[s];
+      if (pop_oh_o[s]) begin
+        if (single_q[s]) begin
+          nonempty_d[s] = 1'b0;
+          single_d[s]   = 1'b0;
+        end else begin
+          head_d[s]   = head_next_i;
+          single_d[s] = p2_next_is_tail;
+        end
+      end
+      if (add_oh_i[s]) begin
+        tail_d[s] = alloc_entry_i;
+        if (nonempty_d[s]) begin
+          single_d[s] = 1'b0;
+        end else begin
+          head_d[s]     = alloc_entry_i;
+          nonempty_d[s] = 1'b1;
+          single_d[s]   = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    err_head_d = err_head_q;
+    err_tail_d = err_tail_q;
+    err_nonempty_d = err_nonempty_q;
+    err_single_d = err_single_q;
+    if (p2_go && p2_err) begin
+      if (err_single_q) begin
+        err_nonempty_d = 1'b0;
+        err_single_d   = 1'b0;
+      end else begin
+        err_head_d   = head_next_i;
+        err_single_d = p2_next_is_tail;
+      end
+    end
+    if (err_add_i) begin
+      err_tail_d = alloc_entry_i;
+      if (err_nonempty_d) begin
+        err_single_d = 1'b0;
+      end else begin
+        err_head_d     = alloc_entry_i;
+        err_nonempty_d = 1'b1;
+        err_single_d   = 1'b1;
+      end
+    end
+  end
+
+  // An allocated slot is Invalid, so its chain is empty and needs no link.
+  assign link_o = (|(add_oh_i & nonempty_q)) || (err_add_i && err_nonempty_q);
+  assign link_prev_o = i2_side_i ? err_tail_q : tail_q[slot_idx_t'(i2_slot_i)];
+  assign nonempty_q_o = nonempty_q;
+  assign nonempty_d_o = nonempty_d;
+
+  // READY VECTOR
+  // A line going to P2 whose P2 read takes its last entry, its fill head or
+  // its forced op is not offered to the next pick.
+  always_comb begin
+    for (int s = 0; s < LINES; s++) begin
+      ready_d[s] = nonempty_d[s] && open_d_i[s] &&
+          !(next_p2_oh[s] && (single_d[s] || fill_pending_d_i[s] || forced_d_i[s]));
+      fill_ready_d[s] = ready_d[s] && fill_pending_d_i[s];
+      first_d[s] = ready_d[s] && closed_d_i[s];
+    end
+    err_ready_d = err_nonempty_d && !(next_p2_err && err_single_d);
+  end
+
+  // SHADOW OF E1 TO E5
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_valid_q <= '0;
+      for (int k = 0; k < STAGES; k++) begin
+        shadow_slot_q[k] <= '0;
+      end
+    end else begin
+      shadow_valid_q[0] <= line_issue;
+      shadow_slot_q[0]  <= slot_idx_t'(issue_o.slot);
+      for (int k = 1; k < STAGES; k++) begin
+        shadow_valid_q[k] <= shadow_valid_q[k-1];
+        shadow_slot_q[k]  <= shadow_slot_q[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    inflight_early_o = '0;
+    for (int k = 0; k < STAGES - 1; k++) begin
+      inflight_early_o = inflight_early_o | slot_bit(shadow_valid_q[k], shadow_slot_q[k]);
+    end
+    inflight_o = inflight_early_o | slot_bit(shadow_valid_q[STAGES-1], shadow_slot_q[STAGES-1]);
+    for (int k = 0; k < STAGES; k++) begin
+      stage_slot_o[k] = slot_t'(shadow_slot_q[k]);
+    end
+  end
+
+  assign stage_valid_o = shadow_valid_q;
+
+  // FP ADDS IN E1 AND E2
+  if (FP_EN) begin : g_fadd_hazard
+    localparam int unsigned FADD_STAGES = 2;
+
+    logic       [FADD_STAGES-1:0] fadd_valid_q;
+    slot_idx_t                    fadd_slot_q  [FADD_STAGES];
+    word_idx_t                    fadd_word_q  [FADD_STAGES];
+    lane_mask_t                   fadd_lanes_q [FADD_STAGES];
+    logic                         fadd_issue;
+
+    assign fadd_issue = line_issue && issue_o.opcode == OP_FADD && issue_o.status == ST_OK;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fadd_valid_q <= '0;
+        for (int k = 0; k < FADD_STAGES; k++) begin
+          fadd_slot_q[k]  <= '0;
+          fadd_word_q[k]  <= '0;
+          fadd_lanes_q[k] <= '0;
+        end
+      end else begin
+        fadd_valid_q[0] <= fadd_issue;
+        fadd_slot_q[0]  <= slot_idx_t'(issue_o.slot);
+        fadd_word_q[0]  <= issue_o.word;
+        fadd_lanes_q[0] <= issue_o.lanes;
+        for (int k = 1; k < FADD_STAGES; k++) begin
+          fadd_valid_q[k] <= fadd_valid_q[k-1];
+          fadd_slot_q[k]  <= fadd_slot_q[k-1];
+          fadd_word_q[k]  <= fadd_word_q[k-1];
+          fadd_lanes_q[k] <= fadd_lanes_q[k-1];
+        end
+      end
+    end
+
+    always_comb begin
+      p2_hazard = 1'b0;
+      i2_hazard = 1'b0;
+      for (int k = 0; k < FADD_STAGES; k++) begin
+        p2_hazard = p2_hazard || (fadd_valid_q[k] && fadd_slot_q[k] == p2_slot
+            && fadd_word_q[k] == head_issue_i.word && (|(fadd_lanes_q[k] & head_issue_i.lanes)));
+        i2_hazard = i2_hazard || (fadd_valid_q[k] && fadd_slot_q[k] == slot_idx_t'(i2_slot_i)
+            && fadd_word_q[k] == i2_issue_i.word && (|(fadd_lanes_q[k] & i2_issue_i.lanes)));
+      end
+    end
+
+`ifndef SYNTHESIS
+    // Issue history kept apart from the hazard registers
+    logic       [FADD_STAGES-1:0] past_fadd;
+    slot_t                        past_slot    [FADD_STAGES];
+    word_idx_t                    past_word    [FADD_STAGES];
+    lane_mask_t                   past_lanes   [FADD_STAGES];
+    logic                         overlap_past;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        past_fadd <= '0;
+        for (int k = 0; k < FADD_STAGES; k++) begin
+          past_slot[k]  <= '0;
+          past_word[k]  <= '0;
+          past_lanes[k] <= '0;
+        end
+      end else begin
+        past_fadd     <= {past_fadd[0], fadd_issue};
+        past_slot[0]  <= issue_o.slot;
+        past_word[0]  <= issue_o.word;
+        past_lanes[0] <= issue_o.lanes;
+        past_slot[1]  <= past_slot[0];
+        past_word[1]  <= past_word[0];
+        past_lanes[1] <= past_lanes[0];
+      end
+    end
+
+    always_comb begin
+      overlap_past = 1'b0;
+      for (int k = 0; k < FADD_STAGES; k++) begin
+        overlap_past = overlap_past || (past_fadd[k] && past_slot[k] == issue_o.slot
+            && past_word[k] == issue_o.word && (|(past_lanes[k] & issue_o.lanes)));
+      end
+    end
+
+    `AMU_ASSERT(NoIssueOverFreshFadd, line_issue |-> !overlap_past)
+    `AMU_COVER(FaddHeldInP2, p2_go && !p2_err && p2_hazard)
+    `AMU_COVER(FaddHeldInI2, i2_valid_i && !i2_side_i && i2_fast_ok_i && i2_hazard)
+    `AMU_COVER(FaddHeldOtherLineIssues, $past(p2_go && !p2_err && p2_hazard) && p2_line && $past(
+               p2_slot) != p2_slot)
+`endif
+  end else begin : g_no_fadd_hazard
+    assign p2_hazard = 1'b0;
+    assign i2_hazard = 1'b0;
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < LINES; s++) begin
+        head_q[s] <= '0;
+        tail_q[s] <= '0;
+      end
+      nonempty_q     <= '0;
+      single_q       <= '0;
+      ready_q        <= '0;
+      fill_ready_q   <= '0;
+      first_q        <= '0;
+      err_head_q     <= '0;
+      err_tail_q     <= '0;
+      err_nonempty_q <= 1'b0;
+      err_single_q   <= 1'b0;
+      err_ready_q    <= 1'b0;
+      p2_head_q      <= '0;
+    end else begin
+      for (int s = 0; s < LINES; s++) begin
+        head_q[s] <= head_d[s];
+        tail_q[s] <= tail_d[s];
+      end
+      nonempty_q     <= nonempty_d;
+      single_q       <= single_d;
+      ready_q        <= ready_d;
+      fill_ready_q   <= fill_ready_d;
+      first_q        <= first_d;
+      err_head_q     <= err_head_d;
+      err_tail_q     <= err_tail_d;
+      err_nonempty_q <= err_nonempty_d;
+      err_single_q   <= err_single_d;
+      err_ready_q    <= err_ready_d;
+      p2_head_q      <= p2_head_d;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [LINES-1:0] chain_ok;
+  logic [LINES-1:0] p2_oh;
+  logic [LINES-1:0] ready_expect;
+
+  assign p2_oh = slot_bit(p2_valid && !p2_err, p2_slot);
+
+  always_comb begin
+    for (int s = 0; s < LINES; s++) begin
+      chain_ok[s] = single_q[s] ? (nonempty_q[s] && head_q[s] == tail_q[s])
+                                : (!nonempty_q[s] || head_q[s] != tail_q[s]);
+      ready_expect[s] = nonempty_q[s] && open_q_i[s]
+          && !(p2_oh[s] && (single_q[s] || fill_pending_q_i[s] || forced_q_i[s]));
+    end
+  end
+
+  `AMU_ASSERT(ChainHeadTail, &chain_ok)
+  `AMU_ASSERT(ErrChainHeadTail, !err_single_q || (err_nonempty_q && err_head_q == err_tail_q))
+  `AMU_ASSERT(ReadyMatchesRecords, ready_q == ready_expect)
+  `AMU_ASSERT(ErrReadyMatchesRecords,
+              err_ready_q == (err_nonempty_q && !(p2_valid && p2_err && err_single_q)))
+  `AMU_ASSERT(P2HeadIsLineHead,
+              p2_valid && !p2_err |-> nonempty_q[p2_slot] && p2_head_q == head_q[p2_slot])
+  `AMU_ASSERT(P2HeadIsErrHead, p2_valid && p2_err |-> err_nonempty_q && p2_head_q == err_head_q)
+  `AMU_ASSERT(PopNonEmpty, p2_line |-> nonempty_q[p2_slot])
+  `AMU_ASSERT(PopErrNonEmpty, p2_go && p2_err |-> err_nonempty_q)
+  `AMU_ASSERT(OneIssue, !(p2_valid && i2_fast))
+  `AMU_ASSERT(NoIssueInHold, hold_i |-> !issue_o.valid)
+  `AMU_ASSERT(FastOnlyWithEmptyChain,
+              i2_fast && !i2_side_i |-> !nonempty_q[slot_idx_t'(i2_slot_i)] && i2_fast_ok_i)
+  `AMU_ASSERT(AddOneLine, $onehot0(add_oh_i) && !(err_add_i && (|add_oh_i)))
+  `AMU_ASSERT_KNOWN(IssueValidKnown, issue_o.valid)
+  `AMU_ASSERT_KNOWN(P2HeadKnown, p2_head_q)
+
+  `AMU_COVER(AppendMeetsLastPop, |(pop_oh_o & add_oh_i & single_q))
+  `AMU_COVER(SameLinePickedTwice, p2_line && pick_oh[p2_slot])
+  `AMU_COVER(HoldWithLineInP2, hold_i && p2_valid && !p2_err)
+  `AMU_COVER(HoldWithLoneErrWaiting, hold_i && p2_valid && !p2_err && err_single_q)
+`endif
+
+endmodule
