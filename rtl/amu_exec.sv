@@ -1,4 +1,4 @@
-// Execute pipeline: line store read, lane forwarding, integer ALU and line store write.
+// Execute pipeline: line store read, lane forwarding, integer ALU, FP add and line store write.
 module amu_exec
   import amu_pkg::*;
 #(
@@ -39,6 +39,8 @@ module amu_exec
   `include "amu_assert.svh"
 
   localparam int unsigned HALF_W = DATA_W / 2;
+  localparam int unsigned FLOAT_W = 32;
+  localparam int unsigned BFLOAT_W = 16;
 
   // STAGE TYPES
   typedef struct packed {
@@ -91,6 +93,7 @@ module amu_exec
     logic                          fill;
     fill_idx_t                     fill_idx;
     alu_op_t                       alu;
+    logic                          fadd;
     fwd_sel_t [LANES_PER_WORD-1:0] fwd;
     logic [WORDS_PER_LINE-1:0]     bank;        // one-hot bank of the RAM read
   } e2_t;
@@ -126,6 +129,7 @@ module amu_exec
   wr_stage_t  e3_wr_q;
   logic       e4_valid_q;
   wr_stage_t  e4_q;
+  wr_stage_t  e5_d;
   logic       e5_valid_q;
   wr_stage_t  e5_q;
   data_t      retire_data_q;
@@ -229,6 +233,7 @@ module amu_exec
     e2_d.alu.signed_cmp = (e1_q.opcode inside {OP_SMIN, OP_SMAX});
     e2_d.alu.wide       = (e1_q.size == SIZE_8B);
     e2_d.alu.upper      = e1_q.lanes[2];
+    e2_d.fadd           = FP_EN && (e1_q.opcode == OP_FADD);
   end
 
   always_comb begin
@@ -364,7 +369,7 @@ module amu_exec
       | ({DATA_W{e2_q.alu.bit_or}} & (old_word | operand))
       | ({DATA_W{e2_q.alu.bit_xor}} & (old_word ^ operand));
 
-  // E2 COMPLETION
+  // E2 OLD VALUE
   // The old value of the op's own lanes, moved down to bit 0
   function automatic data_t old_value(data_t word, lane_mask_t lanes);
     data_t masked;
@@ -381,6 +386,11 @@ module amu_exec
     return value;
   endfunction
 
+  data_t old_lanes;
+
+  assign old_lanes = old_value(old_word, e2_q.lanes);
+
+  // E2 COMPLETION
   always_comb begin
     e3_cpl_d.entry   = e2_q.entry;
     e3_cpl_d.opcode  = e2_q.opcode;
@@ -391,7 +401,7 @@ module amu_exec
       e3_cpl_d.rsp.data   = '0;
     end else begin
       e3_cpl_d.rsp.status = cas_fail ? ST_CMP_FAIL : ST_OK;
-      e3_cpl_d.rsp.data   = old_value(old_word, e2_q.lanes);
+      e3_cpl_d.rsp.data   = old_lanes;
     end
   end
 
@@ -450,6 +460,76 @@ module amu_exec
     end
   end
 
+  // FP ADD, E2 TO E4
+  // The sum replaces the result of an FP add on its way into E5. Its E3 and
+  // E4 results are never forwarded, because issue holds every op that reads
+  // its lanes until the sum is in E5.
+  data_t e4_result;
+
+  if (FP_EN) begin : g_fp
+    logic               fp_valid;
+    logic               fp_sum_valid;
+    logic [FLOAT_W-1:0] fp_sum;
+    logic               e2_bf16_q;
+    logic               e3_bf16_q;
+    logic               e4_bf16_q;
+
+    assign fp_valid = e2_valid_q && e2_q.ok && e2_q.fadd;
+
+    // Format beside the pipeline
+    always_ff @(posedge clk_i) begin
+      if (e1_valid_q) begin
+        e2_bf16_q <= (e1_q.size == SIZE_2B);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (fp_valid) begin
+        e3_bf16_q <= e2_bf16_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (e3_ok_q) begin
+        e4_bf16_q <= e3_bf16_q;
+      end
+    end
+
+    amu_fp_add u_fp_add (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (fp_valid),
+        .bf16_i   (e2_bf16_q),
+        .old_i    (old_lanes[FLOAT_W-1:0]),
+        .operand_i(payload.operand[FLOAT_W-1:0]),
+        .valid_o  (fp_sum_valid),
+        .sum_o    (fp_sum)
+    );
+
+    // Sum copied into every lane, as for a 32-bit integer result
+    always_comb begin
+      if (!fp_sum_valid) begin
+        e4_result = e4_q.result;
+      end else if (e4_bf16_q) begin
+        e4_result = {(DATA_W / BFLOAT_W) {fp_sum[BFLOAT_W-1:0]}};
+      end else begin
+        e4_result = {(DATA_W / FLOAT_W) {fp_sum}};
+      end
+    end
+
+    `AMU_ASSERT(FpSumInE4, fp_sum_valid |-> e4_valid_q)
+    `AMU_ASSERT(FpSumBf16Upper, fp_sum_valid && e4_bf16_q |-> fp_sum[FLOAT_W-1:BFLOAT_W] == '0)
+    `AMU_COVER(FpAddBf16, fp_sum_valid && e4_bf16_q)
+    `AMU_COVER(FpAddFloat32, fp_sum_valid && !e4_bf16_q)
+  end else begin : g_no_fp
+    assign e4_result = e4_q.result;
+  end
+
+  always_comb begin
+    e5_d        = e4_q;
+    e5_d.result = e4_result;
+  end
+
   // E5 REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -461,7 +541,7 @@ module amu_exec
 
   always_ff @(posedge clk_i) begin
     if (e4_valid_q) begin
-      e5_q <= e4_q;
+      e5_q <= e5_d;
     end
   end
 
@@ -509,6 +589,10 @@ module amu_exec
   logic issue_ok;
   logic issue_int_op;
   logic issue_lanes_legal;
+  logic issue_fadd;
+  logic issue_fadd_lanes_legal;
+  logic e3_fadd;
+  logic fadd_lanes_read;
   logic fwd_one_hot;
   logic victim_slot_busy;
   logic e1_fill_conflict;
@@ -519,6 +603,17 @@ module amu_exec
 
   assign issue_lanes_legal = (issue_i.size == SIZE_8B) ? (issue_i.lanes == 4'b1111)
       : ((issue_i.size == SIZE_4B) && (issue_i.lanes inside {4'b0011, 4'b1100}));
+
+  // BF16 takes one lane, FP32 one half
+  assign issue_fadd = issue_i.opcode == OP_FADD;
+  assign issue_fadd_lanes_legal = (issue_i.size == SIZE_2B)
+      ? (issue_i.lanes inside {4'b0001, 4'b0010, 4'b0100, 4'b1000})
+      : ((issue_i.size == SIZE_4B) && (issue_i.lanes inside {4'b0011, 4'b1100}));
+
+  // An op now in E1 reads a lane whose FP add has no sum yet
+  assign e3_fadd = e3_ok_q && (e3_cpl_q.opcode == OP_FADD);
+  assign fadd_lanes_read = e1_valid_q && e1_ok
+      && (|(((e2_q.fadd ? hit_e2 : '0) | (e3_fadd ? hit_e3 : '0)) & e1_q.lanes));
 
   always_comb begin
     fwd_one_hot = 1'b1;
@@ -549,8 +644,10 @@ module amu_exec
   `AMU_ASSERT(IssueModeKnown, issue_i.valid |-> !$isunknown({issue_i.status, issue_i.from_table,
                                                              issue_i.fill}))
   `AMU_ASSERT(IssueFillIdxKnown, issue_i.valid && issue_i.fill |-> !$isunknown(issue_i.fill_idx))
-  `AMU_ASSERT(IssueOpcodeBuilt, issue_ok |-> issue_int_op || (FP_EN && issue_i.opcode == OP_FADD))
+  `AMU_ASSERT(IssueOpcodeBuilt, issue_ok |-> issue_int_op || (FP_EN && issue_fadd))
   `AMU_ASSERT(IssueIntLanes, issue_ok && issue_int_op |-> issue_lanes_legal)
+  `AMU_ASSERT(IssueFaddLanes, issue_ok && issue_fadd |-> issue_fadd_lanes_legal)
+  `AMU_ASSERT(FaddSumNotRead, !fadd_lanes_read)
   `AMU_ASSERT(IssueErrorNoFill, issue_i.valid && (issue_i.status != ST_OK) |-> !issue_i.fill)
   `AMU_ASSERT(IssueSlotInRange, issue_ok |-> ({1'b0, issue_i.slot} < (SLOT_W + 1)'(LINES)))
   `AMU_ASSERT(FillNotForwarded, !e1_fill_conflict)
@@ -577,5 +674,6 @@ module amu_exec
   `AMU_COVER(FwdMixedSources, e2_valid_q && e2_q.fwd[0].e3 && e2_q.fwd[3].retire)
   `AMU_COVER(FillCasFail, e5_valid_q && e5_q.fill && !e5_q.modified)
   `AMU_COVER(VictimRead, victim_gnt_o)
+  `AMU_COVER(FaddBesideFadd, e1_valid_q && e1_ok && e2_q.fadd && (hit_e2 != '0))
 
 endmodule

@@ -2,7 +2,7 @@
 module amu_top
   import amu_pkg::*;
 #(
-    parameter bit FP_EN = 1'b0,
+    parameter bit FP_EN = 1'b1,
     parameter bit SYNC_EN = 1'b0,
     // The package defaults are named on purpose
     /* verilator lint_off VARHIDDEN */
@@ -60,9 +60,6 @@ module amu_top
   `include "amu_assert.svh"
 
   // BUILD CHECKS
-  if (FP_EN) begin : g_fp_check
-    $error("amu_top FP_EN=1: the FP add path is not built yet");
-  end
   if (SYNC_EN) begin : g_sync_check
     $error("amu_top SYNC_EN=1: the synchronization engine is not built yet");
   end
