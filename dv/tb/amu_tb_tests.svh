@@ -323,6 +323,7 @@ class amu_tb_tests;
     cfg.sources = saved_sources;
   endtask
 
+`include "amu_tb_tests_issue.svh"
   // TESTS
   task automatic run(string name);
     case (name)
@@ -367,6 +368,7 @@ class amu_tb_tests;
       "snoop_dirty_and_clean": test_snoop_dirty_and_clean();
       "snoop_crosses_writeback": test_snoop_crosses_writeback();
       "snoop_bound": test_snoop_bound();
+      "issue_hold_error_waiting": test_issue_hold_error_waiting();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
