@@ -1,3 +1,5 @@
+`include "amu_tb_fp.svh"
+
 // REQUEST RECORD
 class amu_op;
   int unsigned          seq;
@@ -170,7 +172,8 @@ class amu_ref_model;
     else if (addr_op && (f.addr % size_bytes(f.size)) != 0) op.dec_status = ST_ERR_ALIGN;
     else begin
       op.dec_status = ST_OK;
-      if (!int_op) tb_fail($sformatf("reference model has no expectation for %s", op.describe()));
+      if (!int_op && f.opcode != OP_FADD)
+        tb_fail($sformatf("reference model has no expectation for %s", op.describe()));
       op.line_op = 1'b1;
     end
   endfunction
@@ -215,6 +218,7 @@ class amu_ref_model;
       OP_SMAX: result = (sd > so) ? d : old;
       OP_UMIN: result = (d < old) ? d : old;
       OP_UMAX: result = (d > old) ? d : old;
+      OP_FADD: result = 64'(amu_ref_fadd(op.flit.size == SIZE_2B, old[31:0], d[31:0]));
       default: tb_fail($sformatf("execute called for %s", op.describe()));
     endcase
     result &= mask;

@@ -85,7 +85,12 @@ class amu_tb_tests;
     bit [63:0] old;
     bit wrote;
     bit [LINE_W-1:0] line;
-    if (!is_int_op(
+    if (op.flit.opcode == OP_FADD) begin
+      if (!cfg.fp_en || op.flit.size inside {SIZE_1B, SIZE_8B} || op.flit.addr % size_bytes(
+              op.flit.size
+          ) != 0)
+        return;
+    end else if (!is_int_op(
             op.flit.opcode
         ) || op.flit.size inside {SIZE_1B, SIZE_2B} || op.flit.addr % size_bytes(
             op.flit.size
@@ -291,6 +296,8 @@ class amu_tb_tests;
       default: data = rand64();
     endcase
     if (opcode == OP_CAS && chance(cas_hit_percent)) compare = guess(addr, size);
+    // FADD draws only when built, so streams without FP stay as they were
+    if (cfg.fp_en && chance(fadd_percent)) return random_fadd(line);
     return mk(opcode, size, addr, data, compare);
   endfunction
 
@@ -323,6 +330,7 @@ class amu_tb_tests;
     cfg.sources = saved_sources;
   endtask
 
+`include "amu_tb_tests_fp.svh"
 `include "amu_tb_tests_issue.svh"
   // TESTS
   task automatic run(string name);
@@ -368,6 +376,11 @@ class amu_tb_tests;
       "snoop_dirty_and_clean": test_snoop_dirty_and_clean();
       "snoop_crosses_writeback": test_snoop_crosses_writeback();
       "snoop_bound": test_snoop_bound();
+      "fadd_ops": test_fadd_ops();
+      "fp_int_mix": test_fp_int_mix();
+      "fp_snoop": test_fp_snoop();
+      "fp_random": test_fp_random();
+      "same_line_fp_lanes": test_same_line_fp_lanes();
       "issue_hold_error_waiting": test_issue_hold_error_waiting();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
@@ -1399,6 +1412,12 @@ class amu_tb_tests;
       end
     end
     if (!cfg.fp_en) ops.push_back(mk(OP_FADD, SIZE_4B, addr_of(line, 4), rand64()));
+    else begin
+      ops.push_back(mk(OP_FADD, SIZE_4B, addr_of(line, 36), 64'h3F80_0000));
+      ops.push_back(mk(OP_FADD, SIZE_2B, addr_of(line, 42), 64'h3F80));
+      ops.push_back(mk(OP_FADD, SIZE_8B, addr_of(line, 40), 64'h3F80));
+      ops.push_back(mk(OP_FADD, SIZE_2B, addr_of(line, 43), 64'h3F80));
+    end
     if (!cfg.sync_en) begin
       ops.push_back(mk(OP_BARRIER_ARRIVE, SIZE_8B, 48'd1, rand64()));
       ops.push_back(mk(OP_WAIT_ADDR, SIZE_8B, addr_of(line, 16), rand64()));
@@ -1475,6 +1494,7 @@ class amu_tb_tests;
     real span_rate;
     start();
     env.sink.resize(64);
+    fadd_percent = 0;
     line  = fresh_line();
     first = mk(OP_ADD, SIZE_8B, addr_of(line, 0), 64'd1);
     send(first);
