@@ -13,31 +13,31 @@ module amu_line_chain
     input  logic                    rst_ni,
     // I2 REQUEST
     input  logic                    i2_valid_i,
-    input  logic                    i2_side_i,                 // decode error or barrier op
+    input  logic                    i2_side_i,                  // decode error or barrier op
     input  slot_t                   i2_slot_i,
     input  amu_issue_t              i2_issue_i,
-    input  logic                    i2_fast_ok_i,              // matched line held and open
+    input  logic                    i2_fast_ok_i,               // matched line held and open
     output logic                    i2_fast_o,
     // APPENDS
-    input  logic       [ LINES-1:0] add_oh_i,                  // line takes the new entry
-    input  logic                    err_add_i,                 // side chain takes the new entry
+    input  logic       [ LINES-1:0] add_oh_i,                   // line takes the new entry
+    input  logic                    err_add_i,                  // side chain takes the new entry
     input  entry_t                  alloc_entry_i,
     output logic                    link_o,
     output entry_t                  link_prev_o,
     output logic       [ LINES-1:0] nonempty_q_o,
     output logic       [ LINES-1:0] nonempty_d_o,
     // LINE STATE
-    input  logic                    hold_i,                    // no issue this cycle
-    input  logic       [ LINES-1:0] open_q_i,                  // state lets the line issue
+    input  logic                    hold_i,                     // no issue this cycle
+    input  logic       [ LINES-1:0] open_q_i,                   // state lets the line issue
     input  logic       [ LINES-1:0] open_d_i,
     input  logic       [ LINES-1:0] closed_q_i,
     input  logic       [ LINES-1:0] closed_d_i,
     input  logic       [ LINES-1:0] forced_q_i,
     input  logic       [ LINES-1:0] forced_d_i,
-    input  logic       [ LINES-1:0] fill_pending_q_i,          // Filling, fill head not issued
+    input  logic       [ LINES-1:0] fill_pending_q_i,           // Filling, fill head not issued
     input  logic       [ LINES-1:0] fill_pending_d_i,
     input  logic       [ LINES-1:0] failed_q_i,
-    input  fill_idx_t               fill_idx_i      [ LINES],
+    input  fill_idx_t               fill_idx_i       [ LINES],
     output logic       [ LINES-1:0] pop_oh_o,
     // HEAD READ
     output entry_t                  head_entry_o,
@@ -46,10 +46,11 @@ module amu_line_chain
     // EXECUTE
     output amu_issue_t              issue_o,
     output logic                    line_issue_o,
+    output slot_t                   line_issue_slot_o,
     output logic       [STAGES-1:0] stage_valid_o,
-    output slot_t                   stage_slot_o    [STAGES],
-    output logic       [ LINES-1:0] inflight_o,                // line op in E1 to E5
-    output logic       [ LINES-1:0] inflight_early_o           // line op in E1 to E4
+    output slot_t                   stage_slot_o     [STAGES],
+    output logic       [ LINES-1:0] inflight_o,                 // line op in E1 to E5
+    output logic       [ LINES-1:0] inflight_early_o            // line op in E1 to E4
 );
 
   `include "amu_assert.svh"
@@ -185,6 +186,10 @@ module amu_line_chain
   assign line_issue = p2_line || (i2_fast && !i2_side_i);
   assign i2_fast_o = i2_fast;
   assign line_issue_o = line_issue;
+
+  // The slot of a line issue is chosen by the registered P2 valid, so the
+  // snoop compare does not wait for the P2 decision.
+  assign line_issue_slot_o = p2_valid ? p2_slot_full : i2_slot_i;
   assign pop_oh_o = slot_bit(p2_line, p2_slot);
 
   // P2 HEAD REGISTER
@@ -308,7 +313,7 @@ module amu_line_chain
       end
     end else begin
       shadow_valid_q[0] <= line_issue;
-      shadow_slot_q[0]  <= slot_idx_t'(issue_o.slot);
+      shadow_slot_q[0]  <= slot_idx_t'(line_issue_slot_o);
       for (int k = 1; k < STAGES; k++) begin
         shadow_valid_q[k] <= shadow_valid_q[k-1];
         shadow_slot_q[k]  <= shadow_slot_q[k-1];
@@ -351,7 +356,7 @@ module amu_line_chain
         end
       end else begin
         fadd_valid_q[0] <= fadd_issue;
-        fadd_slot_q[0]  <= slot_idx_t'(issue_o.slot);
+        fadd_slot_q[0]  <= slot_idx_t'(line_issue_slot_o);
         fadd_word_q[0]  <= issue_o.word;
         fadd_lanes_q[0] <= issue_o.lanes;
         for (int k = 1; k < FADD_STAGES; k++) begin
@@ -486,6 +491,7 @@ module amu_line_chain
   `AMU_ASSERT(PopErrNonEmpty, p2_go && p2_err |-> err_nonempty_q)
   `AMU_ASSERT(OneIssue, !(p2_valid && i2_fast))
   `AMU_ASSERT(NoIssueInHold, hold_i |-> !issue_o.valid)
+  `AMU_ASSERT(LineIssueSlot, line_issue |-> line_issue_slot_o == issue_o.slot)
   `AMU_ASSERT(FastOnlyWithEmptyChain,
               i2_fast && !i2_side_i |-> !nonempty_q[slot_idx_t'(i2_slot_i)] && i2_fast_ok_i)
   `AMU_ASSERT(AddOneLine, $onehot0(add_oh_i) && !(err_add_i && (|add_oh_i)))
