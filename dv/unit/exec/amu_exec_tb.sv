@@ -20,7 +20,7 @@ module amu_exec_tb
   line_data_t                      ls_rd_data;
 
   amu_exec #(
-      .FP_EN(1'b0),
+      .FP_EN(1'b1),
       .LINES(LINES)
   ) u_exec (
       .clk_i          (clk_i),

@@ -1,19 +1,24 @@
 package amu_exec_tb_pkg;
   import amu_pkg::*;
 
+  `include "amu_tb_fp.svh"
+
   localparam int STREAM_OPS = 4000;
   localparam int SETTLE = 2;
   localparam int WRITE_DELAY = 5;  // issue cycle to E5
   localparam int FILL_BURST = 4;  // fills issued back to back
+  localparam int FADD_HOLD = 2;  // cycles after an FP add in which its lanes take no op
 
   // TESTBENCH TYPES
+  // The position counts the op's own size within its word: a half for 4
+  // bytes, a lane for 2 bytes.
   typedef struct {
     bit          fill;
     int          fill_idx;
     bit          from_table;
     int          slot;
     int          word;
-    int          half;
+    int          position;
     amu_size_e   size;
     amu_opcode_e opcode;
     amu_status_e status;
@@ -65,6 +70,12 @@ package amu_exec_tb_pkg;
     int fills_no_write;
     int mixed_sources;
     int spacing[7];
+    int fadd;
+    int fadd_bf16;
+    int fadd_fill;
+    int after_fadd;        // op on an FP add's lane right after its hold
+    int beside_fadd_lane;  // op on another lane of the word one cycle after an FP add
+    int beside_fadd_word;  // op on another word of the line one cycle after an FP add
   } counters_t;
 
   class amu_exec_env;
@@ -77,6 +88,7 @@ package amu_exec_tb_pkg;
     int                    last_issue[int];
     int                    fill_done_at[int];
     int                    lane_written_at[int];
+    int                    fadd_issued_at[int];
 
     // Fill buffer state beside the data held in the interface
     bit                    fill_busy            [FILL_BUFS];
@@ -168,25 +180,35 @@ package amu_exec_tb_pkg;
     endfunction
 
     // LANE AND WORD HELPERS
-    function lane_mask_t op_lanes(amu_size_e size, int half);
-      if (size == SIZE_8B) return 4'b1111;
-      return (half != 0) ? 4'b1100 : 4'b0011;
+    function lane_mask_t op_lanes(amu_size_e size, int position);
+      case (size)
+        SIZE_8B: return 4'b1111;
+        SIZE_4B: return (position != 0) ? 4'b1100 : 4'b0011;
+        default: return lane_mask_t'(1) << position;
+      endcase
     endfunction
 
     function data_t width_mask(amu_size_e size);
-      return (size == SIZE_8B) ? '1 : 64'h0000_0000_ffff_ffff;
+      case (size)
+        SIZE_8B: return '1;
+        SIZE_4B: return 64'h0000_0000_ffff_ffff;
+        default: return 64'h0000_0000_0000_ffff;
+      endcase
     endfunction
 
-    function data_t read_field(line_data_t line, int word, amu_size_e size, int half);
+    function int size_bits(amu_size_e size);
+      return 8 << int'(size);
+    endfunction
+
+    function data_t read_field(line_data_t line, int word, amu_size_e size, int position);
       data_t value = line[word*DATA_W+:DATA_W];
-      if (size != SIZE_8B) value = (half != 0) ? {32'b0, value[63:32]} : {32'b0, value[31:0]};
-      return value;
+      return (value >> (position * size_bits(size))) & width_mask(size);
     endfunction
 
-    function line_data_t write_field(line_data_t line, int word, amu_size_e size, int half,
+    function line_data_t write_field(line_data_t line, int word, amu_size_e size, int position,
                                      data_t value);
-      if (size == SIZE_8B) line[word*DATA_W+:DATA_W] = value;
-      else line[word*DATA_W+half*32+:32] = value[31:0];
+      int low = word * DATA_W + position * size_bits(size);
+      for (int i = 0; i < size_bits(size); i++) line[low+i] = value[i];
       return line;
     endfunction
 
@@ -233,6 +255,57 @@ package amu_exec_tb_pkg;
       return -1;
     endfunction
 
+    // FP ADD ISSUE RULE
+    // No op may read a lane of an FP add issued in the FADD_HOLD cycles
+    // before, because its sum is not yet in E5. Ops on other lanes, words and
+    // slots issue freely.
+    function bit fadd_free_at(int slot, int word, lane_mask_t lanes, int at);
+      for (int lane = 0; lane < LANES_PER_WORD; lane++) begin
+        int key = slot * LANES_PER_LINE + word * LANES_PER_WORD + lane;
+        if (lanes[lane] && fadd_issued_at.exists(key) && at - fadd_issued_at[key] <= FADD_HOLD)
+          return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Whether the op may issue in the next cycle
+    function bit fadd_free(op_t op);
+      if (op.status != ST_OK) return 1'b1;
+      return fadd_free_at(op.slot, op.word, op_lanes(op.size, op.position), cycle + 1);
+    endfunction
+
+    function void check_fadd_rule(op_t op, lane_mask_t lanes);
+      bit beside_lane = 1'b0;
+      bit beside_word = 1'b0;
+      bit after = 1'b0;
+      if (!fadd_free_at(op.slot, op.word, lanes, cycle))
+        fail($sformatf(
+             "testbench broke the FP add issue rule: slot %0d word %0d lanes %b",
+             op.slot,
+             op.word,
+             lanes
+             ));
+      for (int lane = 0; lane < LANES_PER_LINE; lane++) begin
+        int key = op.slot * LANES_PER_LINE + lane;
+        bit own = (lane / LANES_PER_WORD == op.word) && lanes[lane%LANES_PER_WORD];
+        if (!fadd_issued_at.exists(key)) continue;
+        if (own && cycle - fadd_issued_at[key] == FADD_HOLD + 1) after = 1'b1;
+        if (!own && cycle - fadd_issued_at[key] == 1) begin
+          if (lane / LANES_PER_WORD == op.word) beside_lane = 1'b1;
+          else beside_word = 1'b1;
+        end
+      end
+      if (after) count.after_fadd++;
+      if (beside_lane) count.beside_fadd_lane++;
+      if (beside_word) count.beside_fadd_word++;
+      if (op.opcode == OP_FADD) begin
+        for (int lane = 0; lane < LANES_PER_WORD; lane++) begin
+          if (lanes[lane])
+            fadd_issued_at[op.slot*LANES_PER_LINE+op.word*LANES_PER_WORD+lane] = cycle;
+        end
+      end
+    endfunction
+
     // OP ACCEPTANCE
     // Applies the op to the model and books every port event it causes.
     function amu_issue_t accept_op(op_t op, output e1_kind_e kind);
@@ -245,7 +318,7 @@ package amu_exec_tb_pkg;
       bit           writes;
       amu_status_e  status;
       int           first_lane = op.word * LANES_PER_WORD;
-      lane_mask_t   lanes = op_lanes(op.size, op.half);
+      lane_mask_t   lanes = op_lanes(op.size, op.position);
       int           newest = -1000;
       int           oldest = -1000;
       bit           first = 1'b1;
@@ -300,6 +373,7 @@ package amu_exec_tb_pkg;
         count.fills++;
       end
       if (!model_line.exists(op.slot)) fail($sformatf("testbench used unknown slot %0d", op.slot));
+      check_fadd_rule(op, lanes);
 
       // Where the op's lanes were last written, for coverage
       for (int lane = 0; lane < LANES_PER_WORD; lane++) begin
@@ -314,9 +388,16 @@ package amu_exec_tb_pkg;
       if (!op.fill && cycle - newest >= 1 && cycle - newest <= 6) count.spacing[cycle-newest]++;
 
       // Sequential result
-      line   = model_line[op.slot];
-      old    = read_field(line, op.word, op.size, op.half);
-      result = alu_result(op.opcode, op.size, old, op.operand);
+      line = model_line[op.slot];
+      old  = read_field(line, op.word, op.size, op.position);
+      if (op.opcode == OP_FADD) begin
+        result = data_t'(amu_ref_fadd(op.size == SIZE_2B, old[31:0], op.operand[31:0]));
+        count.fadd++;
+        if (op.size == SIZE_2B) count.fadd_bf16++;
+        if (op.fill) count.fadd_fill++;
+      end else begin
+        result = alu_result(op.opcode, op.size, old, op.operand);
+      end
       writes = 1'b1;
       status = ST_OK;
       if (op.opcode == OP_CAS && (op.compare & width_mask(op.size)) != old) begin
@@ -326,7 +407,7 @@ package amu_exec_tb_pkg;
         if (op.fill) count.fills_no_write++;
       end
       if (writes) begin
-        line = write_field(line, op.word, op.size, op.half, result);
+        line = write_field(line, op.word, op.size, op.position, result);
         for (int lane = 0; lane < LANES_PER_WORD; lane++) begin
           if (lanes[lane]) lane_written_at[op.slot*LANES_PER_LINE+first_lane+lane] = cycle;
         end
@@ -539,6 +620,7 @@ package amu_exec_tb_pkg;
       end
       last_issue.delete();
       fill_done_at.delete();
+      fadd_issued_at.delete();
     endfunction
 
     // ONE CYCLE
@@ -616,8 +698,14 @@ package amu_exec_tb_pkg;
       run_cycle(1'b1, op);
     endtask
 
+    // Waits out the hold of an FP add on the op's lanes, as issue does
+    task issue_held(op_t op);
+      while (!fadd_free(op)) idle(1);
+      issue_op(op);
+    endtask
+
     // OP BUILDERS
-    function op_t int_op(int slot, int word, amu_size_e size, int half, amu_opcode_e opcode,
+    function op_t int_op(int slot, int word, amu_size_e size, int position, amu_opcode_e opcode,
                          data_t operand, data_t compare = '0);
       op_t op;
       op.fill       = 1'b0;
@@ -625,7 +713,7 @@ package amu_exec_tb_pkg;
       op.from_table = chance(50);
       op.slot       = slot;
       op.word       = word;
-      op.half       = (size == SIZE_8B) ? 0 : half;
+      op.position   = (size == SIZE_8B) ? 0 : position;
       op.size       = size;
       op.opcode     = opcode;
       op.status     = ST_OK;
@@ -639,14 +727,14 @@ package amu_exec_tb_pkg;
     endfunction
 
     // A random integer op whose compare matches the current value half the time.
-    function op_t random_op(int slot, int word, amu_size_e size, int half);
+    function op_t random_op(int slot, int word, amu_size_e size, int position);
       data_t operand = corner_value($urandom_range(6), size == SIZE_8B);
       data_t compare = random_data();
       if (chance(50) && model_line.exists(slot)) begin
-        compare = read_field(model_line[slot], word, size, half);
+        compare = read_field(model_line[slot], word, size, position);
         if (size != SIZE_8B) compare[63:32] = $urandom();
       end
-      return int_op(slot, word, size, half, random_int_opcode(), operand, compare);
+      return int_op(slot, word, size, position, random_int_opcode(), operand, compare);
     endfunction
 
     function op_t random_shape_op(int slot, int word);
@@ -683,6 +771,99 @@ package amu_exec_tb_pkg;
       return head;
     endfunction
 
+    // FP ADD OPERANDS
+    // Zeros, ones, subnormals, the normal limits, infinities, quiet and
+    // signaling NaNs, a rounding tie and a value just below 2
+    function logic [31:0] fp_corner(bit bf16, int index);
+      logic [31:0] float32[16] = '{
+          32'h0000_0000,
+          32'h8000_0000,
+          32'h3F80_0000,
+          32'hBF80_0000,
+          32'h0000_0001,
+          32'h807F_FFFF,
+          32'h0080_0000,
+          32'h8080_0000,
+          32'h7F7F_FFFF,
+          32'hFF7F_FFFF,
+          32'h7F80_0000,
+          32'hFF80_0000,
+          32'h7FC0_0000,
+          32'h7F80_0001,
+          32'h3FFF_FFFF,
+          32'h4B00_0001
+      };
+      logic [15:0] bfloat16[16] = '{
+          16'h0000,
+          16'h8000,
+          16'h3F80,
+          16'hBF80,
+          16'h0001,
+          16'h807F,
+          16'h0080,
+          16'h8080,
+          16'h7F7F,
+          16'hFF7F,
+          16'h7F80,
+          16'hFF80,
+          16'h7FC0,
+          16'h7F81,
+          16'h3FFF,
+          16'h4301
+      };
+      return bf16 ? {16'h0000, bfloat16[index]} : float32[index];
+    endfunction
+
+    // A value whose exponent is within one of the given value's, so the sum
+    // cancels, carries or rounds at the interesting places.
+    function logic [31:0] fp_close(bit bf16, logic [31:0] centre);
+      int          fraction_w = bf16 ? 7 : 23;
+      int          width = bf16 ? 16 : 32;
+      int          exponent = int'((centre >> fraction_w) & 32'hFF) + int'($urandom_range(2)) - 1;
+      logic [31:0] fraction = $urandom() & ((32'd1 << fraction_w) - 1);
+      logic [31:0] sign = ($urandom_range(1) == 1) ? 32'd1 << (width - 1) : 32'd0;
+      if (exponent < 0) exponent = 0;
+      if (exponent > 254) exponent = 254;
+      if (chance(20)) fraction = centre & ((32'd1 << fraction_w) - 1);
+      if (chance(10)) fraction = fraction ^ 32'd1;
+      return sign | (32'(exponent) << fraction_w) | fraction;
+    endfunction
+
+    function logic [31:0] fp_value(bit bf16, logic [31:0] centre);
+      int pick = $urandom_range(99);
+      if (pick < 30) return fp_corner(bf16, $urandom_range(15));
+      if (pick < 40) return centre ^ (bf16 ? 32'h0000_8000 : 32'h8000_0000);
+      if (pick < 80) return fp_close(bf16, centre);
+      return bf16 ? {16'h0000, 16'($urandom())} : $urandom();
+    endfunction
+
+    // FP ADD BUILDERS
+    // The operand bits above the format are random because they must be
+    // ignored.
+    function op_t fadd_op(int slot, int word, bit bf16, int position, logic [31:0] value);
+      op_t op = int_op(slot, word, bf16 ? SIZE_2B : SIZE_4B, position, OP_FADD, random_data());
+      if (bf16) op.operand[15:0] = value[15:0];
+      else op.operand[31:0] = value;
+      return op;
+    endfunction
+
+    function op_t random_fadd_at(int slot, int word, bit bf16, int position);
+      amu_size_e size = bf16 ? SIZE_2B : SIZE_4B;
+      logic [31:0] current = '0;
+      if (model_line.exists(slot))
+        current = 32'(read_field(model_line[slot], word, size, position));
+      return fadd_op(slot, word, bf16, position, fp_value(bf16, current));
+    endfunction
+
+    function op_t random_fadd(int slot, int word);
+      bit bf16 = chance(50);
+      return random_fadd_at(slot, word, bf16, bf16 ? $urandom_range(3) : $urandom_range(1));
+    endfunction
+
+    function op_t random_mix_op(int slot, int word, int fadd_percent);
+      return chance(fadd_percent) ? random_fadd(slot, word) : random_shape_op(slot, word);
+    endfunction
+
     // PHASE BOOKKEEPING
     function void phase_begin(string name);
       phase_name  = name;
@@ -712,6 +893,12 @@ package amu_exec_tb_pkg;
       delta.fills_no_write = count.fills_no_write - phase_start.fills_no_write;
       delta.mixed_sources  = count.mixed_sources - phase_start.mixed_sources;
       for (int i = 0; i < 7; i++) delta.spacing[i] = count.spacing[i] - phase_start.spacing[i];
+      delta.fadd             = count.fadd - phase_start.fadd;
+      delta.fadd_bf16        = count.fadd_bf16 - phase_start.fadd_bf16;
+      delta.fadd_fill        = count.fadd_fill - phase_start.fadd_fill;
+      delta.after_fadd       = count.after_fadd - phase_start.after_fadd;
+      delta.beside_fadd_lane = count.beside_fadd_lane - phase_start.beside_fadd_lane;
+      delta.beside_fadd_word = count.beside_fadd_word - phase_start.beside_fadd_word;
       return delta;
     endfunction
 
@@ -732,6 +919,16 @@ package amu_exec_tb_pkg;
                delta.cmp_fail, delta.errors, delta.mixed_sources, delta.grants_free,
                delta.grants_busy, delta.refusals);
       $display("         dependent ops at spacing 1 to 6:%s", spacing);
+      if (delta.fadd > 0)
+        $display(
+            "         fp-add %4d bf16 %4d fill %2d after-hold %4d beside-lane %4d beside-word %4d",
+            delta.fadd,
+            delta.fadd_bf16,
+            delta.fadd_fill,
+            delta.after_fadd,
+            delta.beside_fadd_lane,
+            delta.beside_fadd_word
+        );
       require(delta.cpl > 0, "a checked completion");
       require(delta.victims > 0, "a victim read-back");
     endfunction
@@ -800,16 +997,16 @@ package amu_exec_tb_pkg;
       for (int opcode = int'(OP_SWAP); opcode <= int'(OP_UMAX); opcode++) begin
         for (int shape = 0; shape < 3; shape++) begin
           amu_size_e size = (shape == 2) ? SIZE_8B : SIZE_4B;
-          int half = (shape == 1) ? 1 : 0;
+          int position = (shape == 1) ? 1 : 0;
           for (int first = 0; first < 7; first++) begin
             for (int second = 0; second < 7; second++) begin
               data_t old = corner_value(first, size == SIZE_8B);
               data_t operand = corner_value(second, size == SIZE_8B);
               data_t compare = chance(50) ? old : operand;
               if (size != SIZE_8B) compare[63:32] = $urandom();
-              set_ops[pending] = int_op(slot, pending, size, half, OP_SWAP, old);
+              set_ops[pending] = int_op(slot, pending, size, position, OP_SWAP, old);
               test_ops[pending] =
-                  int_op(slot, pending, size, half, amu_opcode_e'(opcode), operand, compare);
+                  int_op(slot, pending, size, position, amu_opcode_e'(opcode), operand, compare);
               pending++;
               if (pending == WORDS_PER_LINE) begin
                 for (int w = 0; w < WORDS_PER_LINE; w++) issue_op(set_ops[w]);
@@ -833,32 +1030,33 @@ package amu_exec_tb_pkg;
       phase_begin("cas");
       for (int shape = 0; shape < 3; shape++) begin
         amu_size_e size = (shape == 2) ? SIZE_8B : SIZE_4B;
-        int half = (shape == 1) ? 1 : 0;
+        int position = (shape == 1) ? 1 : 0;
         int top = (size == SIZE_8B) ? 63 : 31;
         for (int gap = 0; gap <= 6; gap++) begin
           int    word = $urandom_range(WORDS_PER_LINE - 1);
-          data_t current = read_field(model_line[slot], word, size, half);
+          data_t current = read_field(model_line[slot], word, size, position);
           data_t upper = (size == SIZE_8B) ? '0 : {$urandom(), 32'b0};
 
           // Success, failure, a read behind the failure, a second failure
-          issue_op(int_op(slot, word, size, half, OP_CAS, random_data(), current | upper));
+          issue_op(int_op(slot, word, size, position, OP_CAS, random_data(), current | upper));
           idle(gap);
-          current = read_field(model_line[slot], word, size, half);
+          current = read_field(model_line[slot], word, size, position);
           issue_op(int_op(
                    slot,
                    word,
                    size,
-                   half,
+                   position,
                    OP_CAS,
                    random_data(),
                    current ^ (data_t'(1) << $urandom_range(
                        top))
                    ));
           idle(gap);
-          issue_op(int_op(slot, word, size, half, OP_OR, '0));
+          issue_op(int_op(slot, word, size, position, OP_OR, '0));
           issue_op(int_op(
-                   slot, word, size, half, OP_CAS, random_data(), current ^ (data_t'(1) << top)));
-          issue_op(int_op(slot, word, size, half, OP_ADD, 64'd1));
+                   slot, word, size, position, OP_CAS, random_data(), current ^ (data_t'(1) << top)
+                   ));
+          issue_op(int_op(slot, word, size, position, OP_ADD, 64'd1));
         end
       end
       drain_and_compare();
@@ -992,7 +1190,7 @@ package amu_exec_tb_pkg;
       // Failed compare-and-swap as head
       for (int shape = 0; shape < 3; shape++) begin
         amu_size_e size = (shape == 2) ? SIZE_8B : SIZE_4B;
-        int half = (shape == 1) ? 1 : 0;
+        int position = (shape == 1) ? 1 : 0;
         word = $urandom_range(WORDS_PER_LINE - 1);
         line = random_line();
         while (!slot_quiet(first_slot)) idle(1);
@@ -1001,15 +1199,15 @@ package amu_exec_tb_pkg;
             first_slot,
             word,
             size,
-            half,
+            position,
             OP_CAS,
             random_data(),
             read_field(
-                line, word, size, half) ^ 64'h1
+                line, word, size, position) ^ 64'h1
         );
         issue_op(fill_op(head, index));
         idle(WRITE_DELAY);
-        issue_op(random_op(first_slot, word, size, half));
+        issue_op(random_op(first_slot, word, size, position));
         for (int w = 0; w < WORDS_PER_LINE; w++) issue_op(random_shape_op(first_slot, w));
         idle(6);
       end
@@ -1017,28 +1215,28 @@ package amu_exec_tb_pkg;
       // Add and successful compare-and-swap as head
       for (int shape = 0; shape < 6; shape++) begin
         amu_size_e size = (shape % 3 == 2) ? SIZE_8B : SIZE_4B;
-        int half = (shape % 3 == 1) ? 1 : 0;
+        int position = (shape % 3 == 1) ? 1 : 0;
         word = $urandom_range(WORDS_PER_LINE - 1);
         line = random_line();
         while (!slot_quiet(second_slot)) idle(1);
         index = load_fill(line);
         if (shape < 3) begin
-          head = int_op(second_slot, word, size, half, OP_ADD, random_data());
+          head = int_op(second_slot, word, size, position, OP_ADD, random_data());
         end else begin
           head = int_op(
               second_slot,
               word,
               size,
-              half,
+              position,
               OP_CAS,
               random_data(),
               read_field(
-                  line, word, size, half)
+                  line, word, size, position)
           );
         end
         issue_op(fill_op(head, index));
         idle(WRITE_DELAY);
-        issue_op(random_op(second_slot, word, size, half));
+        issue_op(random_op(second_slot, word, size, position));
         issue_op(random_op(second_slot, word, SIZE_8B, 0));
         idle(6);
       end
@@ -1095,7 +1293,7 @@ package amu_exec_tb_pkg;
           bad = error_op(slot, word);
           bad.opcode = OP_SWAP;
           bad.size = SIZE_8B;
-          bad.half = 0;
+          bad.position = 0;
           bad.from_table = 1'b1;
           issue_op(bad);
           issue_op(random_op(slot, word, SIZE_8B, 0));
@@ -1216,6 +1414,228 @@ package amu_exec_tb_pkg;
       phase_end();
     endtask
 
+    // PHASE: FP ADD VALUES IN BOTH FORMATS
+    // Each word is set with one 8-byte swap and then takes an FP add on every
+    // lane or half, one cycle apart, so each add reads a forwarded value.
+    task phase_fadd();
+      int slot = used_slots[5];
+      int word = 0;
+      phase_begin("fadd");
+      for (int format = 0; format < 2; format++) begin
+        bit          bf16 = (format == 1);
+        int          per_word = bf16 ? 4 : 2;
+        int          bits = bf16 ? 16 : 32;
+        logic [31:0] olds                    [$];
+        logic [31:0] operands                [$];
+
+        // Every pair of corners, then pairs of close values
+        for (int first = 0; first < 16; first++) begin
+          for (int second = 0; second < 16; second++) begin
+            olds.push_back(fp_corner(bf16, first));
+            operands.push_back(fp_corner(bf16, second));
+          end
+        end
+        for (int i = 0; i < 400; i++) begin
+          logic [31:0] old = fp_value(bf16, fp_corner(bf16, $urandom_range(15)));
+          olds.push_back(old);
+          operands.push_back(fp_close(bf16, old));
+        end
+
+        for (int first = 0; first < olds.size(); first += per_word) begin
+          data_t value = random_data();
+          for (int p = 0; p < per_word && first + p < olds.size(); p++)
+          for (int i = 0; i < bits; i++) value[p*bits+i] = olds[first+p][i];
+          issue_op(int_op(slot, word, SIZE_8B, 0, OP_SWAP, value));
+          for (int p = 0; p < per_word && first + p < olds.size(); p++)
+          issue_held(fadd_op(slot, word, bf16, p, operands[first+p]));
+          word = (word + 1) % WORDS_PER_LINE;
+        end
+      end
+      drain_and_compare();
+      require(phase_counts().fadd >= 1300, "FP adds");
+      require(phase_counts().fadd_bf16 >= 600, "BF16 adds");
+      require(phase_counts().beside_fadd_lane > 0, "ops beside an FP add in its word");
+      phase_end();
+    endtask
+
+    // PHASE: FP ADDS AND THEIR NEIGHBOURS
+    task phase_fadd_lanes();
+      int slot = used_slots[6];
+      int other = used_slots[7];
+      phase_begin("fadd_lanes");
+
+      // One lane at distances from the end of the hold up
+      for (int distance = FADD_HOLD + 1; distance <= 6; distance++) begin
+        for (int shape = 0; shape < 6; shape++) begin
+          bit bf16 = (shape < 4);
+          int position = bf16 ? shape : shape - 4;
+          int half = bf16 ? position / 2 : position;
+          int word = $urandom_range(WORDS_PER_LINE - 1);
+
+          // Chain of adds, then integer ops reading the lane
+          for (int link = 0; link < 6; link++) begin
+            issue_op(random_fadd_at(slot, word, bf16, position));
+            idle(distance - 1);
+          end
+          issue_op(random_op(slot, word, SIZE_4B, half));
+          issue_op(random_fadd_at(slot, word, bf16, position));
+          idle(distance - 1);
+          issue_op(random_op(slot, word, SIZE_8B, 0));
+          issue_op(random_fadd_at(slot, word, bf16, position));
+          idle(distance - 1);
+          issue_op(int_op(slot, word, SIZE_4B, half, chance(50) ? OP_ADD : OP_SWAP, random_data()));
+          idle(6);
+        end
+      end
+
+      // Other lanes, words and slots one cycle apart
+      for (int round = 0; round < 60; round++) begin
+        int word = $urandom_range(WORDS_PER_LINE - 2);
+        int lane = $urandom_range(3);
+        case (round % 5)
+          0: begin
+            for (int pass = 0; pass < 3; pass++) begin
+              for (int l = 0; l < LANES_PER_WORD; l++)
+              issue_held(random_fadd_at(slot, word, 1'b1, l));
+            end
+          end
+          1: begin
+            issue_held(random_fadd_at(slot, word, 1'b0, 0));
+            issue_held(random_op(slot, word, SIZE_4B, 1));
+            issue_held(random_fadd_at(slot, word, 1'b0, 1));
+            issue_held(random_fadd_at(slot, word, 1'b0, 0));
+            issue_held(random_fadd_at(slot, word, 1'b1, 2));
+            issue_held(random_op(slot, word, SIZE_8B, 0));
+          end
+          2: begin
+            issue_held(random_fadd_at(slot, word, 1'b1, lane));
+            issue_held(random_fadd_at(slot, word + 1, 1'b1, lane));
+            issue_held(random_op(slot, word + 1 - lane % 2, SIZE_8B, 0));
+            issue_held(random_fadd_at(slot, word, 1'b0, lane % 2));
+            issue_held(random_shape_op(slot, word + 1));
+            issue_held(random_fadd_at(slot, word + 1, 1'b0, lane % 2));
+          end
+          3: begin
+            issue_held(random_fadd_at(slot, word, 1'b1, lane));
+            issue_held(random_fadd_at(other, word, 1'b1, lane));
+            issue_held(random_op(other, word, SIZE_8B, 0));
+            issue_held(random_op(slot, word, SIZE_8B, 0));
+            issue_held(random_fadd_at(other, word, 1'b0, lane % 2));
+          end
+          default: begin
+            issue_held(int_op(slot, word, SIZE_8B, 0, OP_SWAP, random_data()));
+            issue_held(random_fadd_at(slot, word, 1'b1, lane));
+            issue_held(int_op(slot, word, SIZE_4B, lane / 2, OP_ADD, random_data()));
+            issue_held(random_fadd_at(slot, word, 1'b0, lane / 2));
+            issue_held(random_fadd_at(slot, word, 1'b1, lane ^ 2));
+          end
+        endcase
+        idle($urandom_range(6));
+      end
+
+      // Random ops on two words of one line, held only as the rule requires
+      for (int i = 0; i < 800; i++) begin
+        issue_held(random_mix_op(slot, 4 + $urandom_range(1), 50));
+        if (chance(20)) idle($urandom_range(3, 1));
+      end
+      drain_and_compare();
+      require(phase_counts().after_fadd >= 100, "ops on an FP add's lane right after its hold");
+      require(phase_counts().beside_fadd_lane >= 100, "ops beside an FP add in its word");
+      require(phase_counts().beside_fadd_word >= 20, "ops beside an FP add in its line");
+      require(phase_counts().mixed_sources > 0, "an op taking its lanes from different stages");
+      phase_end();
+    endtask
+
+    // PHASE: FP ADDS AS FILL HEADS
+    task phase_fadd_fill();
+      int slot = used_slots[3];
+      int busy_slot = used_slots[0];
+      phase_begin("fadd_fill");
+      for (int shape = 0; shape < 12; shape++) begin
+        bit         bf16 = (shape % 6 < 4);
+        int         position = bf16 ? shape % 6 : shape % 6 - 4;
+        int         word = $urandom_range(WORDS_PER_LINE - 1);
+        line_data_t line = random_line();
+        int         index;
+        while (!slot_quiet(slot)) idle(1);
+        index = load_fill(line);
+        issue_op(fill_op(
+                 fadd_op(
+                     slot,
+                     word,
+                     bf16,
+                     position,
+                     fp_value(
+                         bf16, 32'(read_field(line, word, bf16 ? SIZE_2B : SIZE_4B, position)))
+                 ),
+                 index
+                 ));
+
+        // Traffic on the same word of another slot while the fill is in flight
+        for (int i = 0; i < WRITE_DELAY; i++) issue_held(random_mix_op(busy_slot, word, 50));
+        issue_held(random_fadd_at(slot, word, bf16, position));
+        issue_held(random_mix_op(slot, word, 50));
+        for (int w = 0; w < WORDS_PER_LINE; w++) issue_held(random_mix_op(slot, w, 50));
+        idle(6);
+      end
+      drain_and_compare();
+      require(phase_counts().fadd_fill == 12, "FP adds as fill heads");
+      require(phase_counts().releases == phase_counts().fills, "one release per fill");
+      phase_end();
+    endtask
+
+    // PHASE: LONG RANDOM STREAM WITH FP ADDS
+    // An op the rule holds gives way to another candidate, as issue lets
+    // another line go ahead.
+    task phase_fadd_random();
+      int stream_slots[4];
+      int issued = 0;
+      phase_begin("fadd_random");
+      for (int i = 0; i < 4; i++) stream_slots[i] = used_slots[4+i];
+      while (issued < STREAM_OPS) begin
+        op_t op;
+        bit  found = 1'b0;
+        int  gap;
+
+        if (victim_queue.size() == 0 && chance(2))
+          victim_queue.push_back(victim_job_t
+'{slot: stream_slots[$urandom_range(3)], learn: 1'b0});
+
+        for (int attempt = 0; attempt < 3 && !found; attempt++) begin
+          int slot = stream_slots[$urandom_range(3)];
+          int word = chance(75) ? $urandom_range(1) : $urandom_range(WORDS_PER_LINE - 1);
+          if (!slot_open(slot)) continue;
+          if (chance(1) && free_fill_buffer() >= 0 && slot_quiet(slot))
+            op = fill_op(random_mix_op(slot, word, 40), load_fill(random_line()));
+          else if (chance(4)) op = error_op(slot, word);
+          else op = random_mix_op(slot, word, 40);
+          found = fadd_free(op);
+        end
+        if (!found) begin
+          idle(1);
+          continue;
+        end
+        issue_op(op);
+        issued++;
+
+        gap = $urandom_range(99);
+        if (gap < 60) gap = 0;
+        else if (gap < 85) gap = 1;
+        else if (gap < 93) gap = $urandom_range(3, 2);
+        else gap = $urandom_range(8, 4);
+        idle(gap);
+      end
+      drain_and_compare();
+      require_every_spacing();
+      require(phase_counts().fadd >= 1000, "FP adds");
+      require(phase_counts().after_fadd > 0, "ops on an FP add's lane right after its hold");
+      require(phase_counts().beside_fadd_lane > 0, "ops beside an FP add in its word");
+      require(phase_counts().beside_fadd_word > 0, "ops beside an FP add in its line");
+      require(phase_counts().mixed_sources > 0, "an op taking its lanes from different stages");
+      require(phase_counts().fills > 0, "a fill");
+      phase_end();
+    endtask
+
     // MAIN SEQUENCE
     task run(int seed);
       process::self().srandom(seed);
@@ -1241,6 +1661,10 @@ package amu_exec_tb_pkg;
       phase_error();
       phase_victim();
       phase_random();
+      phase_fadd();
+      phase_fadd_lanes();
+      phase_fadd_fill();
+      phase_fadd_random();
       phase_reset();
 
       finished = 1'b1;
