@@ -1,5 +1,6 @@
   // FP OPERANDS
   int unsigned fadd_percent = 15;  // share of FADD in random_op when FP is built
+  int unsigned fadd_made;
 
   function bit [31:0] fp_pack(bit bf16, bit sign, int unsigned exponent, bit [22:0] fraction);
     if (bf16) return {16'h0000, sign, 8'(exponent), fraction[6:0]};
@@ -71,6 +72,7 @@
   function amu_op random_fadd(line_addr_t line);
     bit bf16 = chance(40);
     addr_t addr = addr_of(line, bf16 ? 2 * $urandom_range(31) : 4 * $urandom_range(15));
+    fadd_made++;
     return fadd_at(addr, bf16);
   endfunction
 
@@ -127,8 +129,13 @@
       set_fp_lane(addr, bf16, fp_pack(bf16, 0, 127, 0));
       for (int i = 0; i < 200; i++) begin
         wait_queue_below(8);
-        if (chance(70)) send(fadd_op(addr, bf16, fp_pack(bf16, $urandom_range(1), 120 + $urandom_range(14),
-                                                         fp_fraction_bits(bf16))));
+        if (chance(70))
+          send(fadd_op(
+               addr,
+               bf16,
+               fp_pack(
+                   bf16, $urandom_range(1), 120 + $urandom_range(14), fp_fraction_bits(bf16))
+               ));
         else send(fadd_at(addr, bf16));
         if (chance(10)) send(mk(OP_OR, SIZE_8B, {addr[ADDR_W-1:3], 3'b000}, 64'd0));
         if (chance(20)) wait_quiet();
@@ -143,7 +150,9 @@
       addr_t lane = addr_of(line, 4 * $urandom_range(15));
       for (int i = 0; i < 3 + round; i++) begin
         amu_op op;
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: op = fadd_at(lane, 1'b0);
           1: op = fadd_at(lane + 2 * $urandom_range(1), 1'b1);
           2: op = random_fadd(line);
@@ -206,7 +215,9 @@
         // an 8-byte op covers the whole word, so it becomes a 4-byte one
         if (kind_a == 3) kind_a = 2;
         if (kind_b == 3) kind_b = 2;
-        do half_b = $urandom_range(3); while ((kind_bytes(
+        do
+        half_b = $urandom_range(3);
+        while ((kind_bytes(
             kind_a, half_a
         ) & kind_bytes(
             kind_b, half_b
@@ -245,8 +256,8 @@
               op_b = kind_op(kind_b, line, word_b, half_b);
               send(op_b, t0 + distance);
               // a third op on the lane of the first, at the same distance again
-              if (scope == 0 && chance(50)) send(kind_op(first, line, word_a, half_a),
-                                                 t0 + 2 * distance);
+              if (scope == 0 && chance(50))
+                send(kind_op(first, line, word_a, half_a), t0 + 2 * distance);
               wait_quiet();
               if (op_b.arrival - op_a.arrival != distance)
                 tb_fail($sformatf(
@@ -271,8 +282,8 @@
       wait_response(warm);
       t = env.cycle + 2;
       for (int i = 0; i < 24; i++) begin
-        send(kind_op($urandom_range(3), line, chance(80) ? word : $urandom_range(7),
-                     $urandom_range(3)), t);
+        send(kind_op(
+             $urandom_range(3), line, chance(80) ? word : $urandom_range(7), $urandom_range(3)), t);
         t += $urandom_range(4, 1);
       end
       wait_quiet();
@@ -313,8 +324,11 @@
             ops.push_back(fadd_at(lane ^ 4, 1'b0));
             ops.push_back(fadd_at(lane, 1'b0));
           end
-          4: for (int i = 0; i < 4; i++) ops.push_back(fadd_at({lane[ADDR_W-1:3], 3'(2 * i)}, 1'b1));
-          default: for (int i = 0; i < 4; i++) ops.push_back(chance(60) ? random_fadd(line) : random_op(line, 60));
+          4:
+          for (int i = 0; i < 4; i++) ops.push_back(fadd_at({lane[ADDR_W-1:3], 3'(2 * i)}, 1'b1));
+          default:
+          for (int i = 0; i < 4; i++)
+          ops.push_back(chance(60) ? random_fadd(line) : random_op(line, 60));
         endcase
         foreach (ops[i]) send(ops[i], t0 + offset + i);
         env.home.snoop_at(line, t0, SNP_HELD);
@@ -384,6 +398,9 @@
     cfg.snoop_permille = 0;
     cfg.snoop_on_ack_permille = 0;
     snoop_summary();
+    $display("INFO %0d of %0d ops were FP adds", fadd_made, t.ops);
+    if (fadd_made < t.ops * fadd_percent / 200)
+      tb_fail($sformatf("only %0d FP adds in %0d ops", fadd_made, t.ops));
     finish();
   endtask
 
@@ -403,8 +420,8 @@
       if (ops[i].rsp_cycle > last_rsp) last_rsp = ops[i].rsp_cycle;
     end
     rate = real'(ops.size()) / real'(last_rsp - first_rsp + 1);
-    $display("INFO %s: %0d ops answered from cycle %0d to %0d, target %0.3f", name, ops.size(),
-             first_rsp, last_rsp, target);
+    $display("INFO %s: %0d ops answered from cycle %0d to %0d", name, ops.size(), first_rsp,
+             last_rsp);
     if (target > 0.0) tb_measure(name, $sformatf("%0.3f", rate));
     else $display("INFO %s %0.3f, no target", name, rate);
     if (target > 0.0 && rate < target) begin
@@ -429,7 +446,7 @@
     start();
     env.sink.resize(64);
 
-    // (a) one lane, FP32 and BF16
+    // one lane, FP32 and BF16
     for (int f = 0; f < 2; f++) begin
       line_addr_t line;
       amu_op ops[$];
@@ -437,12 +454,13 @@
       held_line(line);
       lane = addr_of(line, f ? 2 * $urandom_range(31) : 4 * $urandom_range(15));
       for (int i = 0; i < n / 2; i++) ops.push_back(fadd_at(lane, f[0]));
-      fp_stream(f ? "same_line_bf16_one_lane_ops_per_cycle" : "same_line_fp32_one_lane_ops_per_cycle",
-                ops, one_lane, missed);
+      fp_stream(
+          f ? "same_line_bf16_one_lane_ops_per_cycle" : "same_line_fp32_one_lane_ops_per_cycle",
+          ops, one_lane, missed);
     end
 
-    // (b) different lanes of one word: BF16 over the four halves, then FP32
-    // and BF16 lanes, then integer ops on lanes the FP adds leave alone
+    // lanes of one word: BF16 over the four halves, then FP32 and BF16 lanes,
+    // then integer ops on lanes the FP adds leave alone
     begin
       line_addr_t line;
       amu_op ops[$];
@@ -493,14 +511,16 @@
       fp_stream("same_line_int_and_fp_lanes_ops_per_cycle", ops, 0.99, missed);
     end
 
-    // (c) FP adds rotating over the words of one line
+    // FP adds rotating over the words of one line
     begin
       line_addr_t line;
       amu_op ops[$];
       held_line(line);
       for (int i = 0; i < n; i++) begin
         bit bf16 = chance(50);
-        addr_t addr = addr_of(line, 8 * (i % 8) + (bf16 ? 2 * $urandom_range(3) : 4 * $urandom_range(1)));
+        addr_t addr = addr_of(
+            line, 8 * (i % 8) + (bf16 ? 2 * $urandom_range(3) : 4 * $urandom_range(1))
+        );
         ops.push_back(fadd_at(addr, bf16));
       end
       fp_stream("same_line_fp_words_ops_per_cycle", ops, 0.99, missed);

@@ -9,7 +9,7 @@ module amu_fp_add_tb;
     bit          bf16;
     logic [31:0] a;
     logic [31:0] b;
-    logic [31:0] sum;
+    logic [31:0] expected;
     int unsigned line;
   } vector_t;
 
@@ -44,9 +44,9 @@ module amu_fp_add_tb;
   );
 
   // RUN STATE
-  vector_t     vectors[$];
-  vector_t     to_send[$];
-  stage_t      pipe[LATENCY+1];
+  vector_t     vectors [        $];
+  vector_t     to_send [        $];
+  stage_t      pipe    [LATENCY+1];
   int unsigned checked;
   int unsigned sent;
   int unsigned cycle;
@@ -66,8 +66,17 @@ module amu_fp_add_tb;
 
   function automatic string show(vector_t v);
     int unsigned digits = v.bf16 ? 4 : 8;
-    return $sformatf("%s %s + %s (vector file line %0d)", v.bf16 ? "BF16" : "FP32",
-                     hex(v.a, digits), hex(v.b, digits), v.line);
+    return $sformatf(
+        "%s %s + %s (vector file line %0d)",
+        v.bf16 ? "BF16" : "FP32",
+        hex(
+            v.a, digits
+        ),
+        hex(
+            v.b, digits
+        ),
+        v.line
+    );
   endfunction
 
   // VECTOR FILES
@@ -78,7 +87,9 @@ module amu_fp_add_tb;
     string text;
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open vector file %s", path));
-    while ($fgets(text, fd) > 0) begin
+    while ($fgets(
+        text, fd
+    ) > 0) begin
       vector_t v;
       int fields;
       line++;
@@ -86,11 +97,11 @@ module amu_fp_add_tb;
       v.bf16 = bf16;
       v.a = '0;
       v.b = '0;
-      v.sum = '0;
+      v.expected = '0;
       v.line = line;
-      fields = $sscanf(text, "%h %h %h", v.a, v.b, v.sum);
+      fields = $sscanf(text, "%h %h %h", v.a, v.b, v.expected);
       if (fields != 3) fail($sformatf("%s line %0d is not 'a b sum': %s", path, line, text));
-      if (bf16 && (v.a[31:16] != 0 || v.b[31:16] != 0 || v.sum[31:16] != 0))
+      if (bf16 && (v.a[31:16] != 0 || v.b[31:16] != 0 || v.expected[31:16] != 0))
         fail($sformatf("%s line %0d holds more than 16 bits", path, line));
       vectors.push_back(v);
       count++;
@@ -105,10 +116,11 @@ module amu_fp_add_tb;
     int unsigned wrong = 0;
     foreach (vectors[i]) begin
       logic [31:0] r = amu_ref_fadd(vectors[i].bf16, vectors[i].a, vectors[i].b);
-      if (r !== vectors[i].sum) begin
+      if (r !== vectors[i].expected) begin
         if (wrong < 10)
-          $display("INFO amu_ref_fadd %s gives %h, vector %h", show(vectors[i]), r,
-                   vectors[i].sum);
+          $display(
+              "INFO amu_ref_fadd %s gives %h, vector %h", show(vectors[i]), r, vectors[i].expected
+          );
         wrong++;
       end
     end
@@ -144,9 +156,16 @@ module amu_fp_add_tb;
     if (valid_out !== s.valid)
       fail($sformatf("valid_o %0b in cycle %0d, expected %0b", valid_out, cycle, s.valid));
     if (!s.valid) return;
-    if (sum_out !== s.vector.sum)
-      fail($sformatf("%s: sum_o %h in cycle %0d, expected %h", show(s.vector), sum_out, cycle,
-                     s.vector.sum));
+    if (sum_out !== s.vector.expected)
+      fail($sformatf(
+           "%s: sum_o %h in cycle %0d, expected %h",
+           show(
+               s.vector
+           ),
+           sum_out,
+           cycle,
+           s.vector.expected
+           ));
     checked++;
   endfunction
 
@@ -239,7 +258,9 @@ module amu_fp_add_tb;
       end
       if (phase_left == 0) begin
         phase_left = $urandom_range(400, 20);
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: bubble_percent = 0;
           1: bubble_percent = 10;
           2: bubble_percent = 50;
@@ -267,8 +288,7 @@ module amu_fp_add_tb;
              checked, cycle, bubbles, resets, dropped);
     if (resets != 2) fail($sformatf("%0d resets in mid-stream, expected 2", resets));
     if (dropped == 0) fail("no beat was in flight at a reset");
-    if (checked != total)
-      fail($sformatf("%0d results checked, %0d vectors", checked, total));
+    if (checked != total) fail($sformatf("%0d results checked, %0d vectors", checked, total));
     $display("TEST PASSED fp_add_unit");
     $finish;
   end
