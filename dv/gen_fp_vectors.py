@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Write the FADD test vectors for FP32 and BF16.
-
-Each line of an output file holds one case, "a b sum" in hex. Sums come from
-softfloatpy (Berkeley SoftFloat) with round to nearest even. Any NaN sum is
-replaced by the canonical quiet NaN. A BF16 sum widens both operands to FP32,
-adds in FP32 and rounds the sum to BF16 with f32_to_bf16.
-
-Usage: python3 dv/gen_fp_vectors.py [--seed N] [--random N] [--out DIR]
-"""
+"""Write the FADD test vectors for FP32 and BF16 from Berkeley SoftFloat."""
 
 import argparse
 import random
@@ -265,7 +257,7 @@ def write(fmt, path, cases, command):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--random", type=int, default=120000, help="random pairs per format")
     parser.add_argument("--out", default=str(Path(__file__).parent / "tests" / "cases"))
