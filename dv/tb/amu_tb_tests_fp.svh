@@ -301,7 +301,7 @@
     start();
     need_snoop_credits();
     for (int offset = -5; offset <= 3; offset++) begin
-      for (int variant = 0; variant < 6; variant++) begin
+      for (int variant = 0; variant < 8; variant++) begin
         line_addr_t line = fresh_line();
         addr_t lane = addr_of(line, 4 * $urandom_range(15));
         amu_op warm;
@@ -326,6 +326,15 @@
           end
           4:
           for (int i = 0; i < 4; i++) ops.push_back(fadd_at({lane[ADDR_W-1:3], 3'(2 * i)}, 1'b1));
+          5: for (int i = 0; i < 6; i++) ops.push_back(fadd_at(lane, i[0]));
+          6: begin
+            // FP adds and integer ops alternating on the bytes of one lane
+            ops.push_back(fadd_at(lane, 1'b0));
+            ops.push_back(mk(OP_ADD, SIZE_4B, lane, 64'h0100));
+            ops.push_back(fadd_at(lane + 2, 1'b1));
+            ops.push_back(mk(OP_XOR, SIZE_8B, {lane[ADDR_W-1:3], 3'b000}, rand64()));
+            ops.push_back(fadd_at(lane, 1'b0));
+          end
           default:
           for (int i = 0; i < 4; i++)
           ops.push_back(chance(60) ? random_fadd(line) : random_op(line, 60));
