@@ -13,6 +13,7 @@ module amu_issue_pick
     input  logic  [LINES-1:0] ready_i,      // registered ready vector
     input  logic  [LINES-1:0] first_i,      // ready lines a snoop waits on
     input  logic  [LINES-1:0] fill_i,       // ready lines whose fill head waits
+    input  logic  [LINES-1:0] defer_i,      // lines taken only when no other line is ready
     input  logic              err_ready_i,  // decode errors waiting
     output logic  [LINES-1:0] pick_oh_o,    // line picked this cycle
     output logic              pick_err_o,   // error chain picked this cycle
@@ -39,27 +40,36 @@ module amu_issue_pick
 
 
   // PICK
-  // The error chain takes the top position of the round robin. The four
+  // The error chain takes the top position of the round robin. The six
   // searches run side by side, and the top bit of each prefix tells whether
-  // its vector has any bit set.
+  // its vector has any bit set. The round robin serves lines that are not
+  // deferred first.
   logic [N-1:0] request;
+  logic [N-1:0] preferred;
   logic [N-1:0] above_q;  // positions after the last round-robin pick
   logic [N-1:0] above_d;
   logic [N-1:0] masked;
+  logic [N-1:0] masked_preferred;
   logic [N-1:0] first_vec;
   logic [N-1:0] fill_vec;
   logic [N-1:0] masked_below;
   logic [N-1:0] request_below;
+  logic [N-1:0] masked_preferred_below;
+  logic [N-1:0] preferred_below;
   logic [N-1:0] first_below;
   logic [N-1:0] fill_below;
   logic [N-1:0] pick;
 
   assign request = {err_ready_i, ready_i};
+  assign preferred = request & ~{1'b0, defer_i};
   assign masked = request & above_q;
+  assign masked_preferred = preferred & above_q;
   assign first_vec = {1'b0, first_i};
   assign fill_vec = {1'b0, fill_i};
   assign masked_below = at_or_below(masked);
   assign request_below = at_or_below(request);
+  assign masked_preferred_below = at_or_below(masked_preferred);
+  assign preferred_below = at_or_below(preferred);
   assign first_below = at_or_below(first_vec);
   assign fill_below = at_or_below(fill_vec);
 
@@ -69,6 +79,12 @@ module amu_issue_pick
       pick = first_vec & ~(first_below << 1);
     end else if (fill_below[N-1]) begin
       pick = fill_vec & ~(fill_below << 1);
+    end else if (masked_preferred_below[N-1]) begin
+      pick    = masked_preferred & ~(masked_preferred_below << 1);
+      above_d = masked_preferred_below << 1;
+    end else if (preferred_below[N-1]) begin
+      pick    = preferred & ~(preferred_below << 1);
+      above_d = preferred_below << 1;
     end else if (masked_below[N-1]) begin
       pick    = masked & ~(masked_below << 1);
       above_d = masked_below << 1;
@@ -105,6 +121,10 @@ module amu_issue_pick
   `AMU_ASSERT(FirstIsReady, (first_i & ~ready_i) == '0)
   `AMU_ASSERT(HoldKeepsP2, hold_i |=> $stable({p2_valid_o, p2_err_o, p2_slot_o}))
   `AMU_ASSERT(PickWhenAnyReady, (|request) |-> (|pick))
+  `AMU_ASSERT(
+      DeferredOnlyAlone,
+      (|(pick &{1'b0, defer_i})) && !first_below[N-1] && !fill_below[N-1] |-> preferred == '0)
+  `AMU_COVER(DeferredPassedOver, (|(request &{1'b0, defer_i})) && (|(pick & preferred)))
   `AMU_ASSERT_KNOWN(P2ValidKnown, p2_valid_o)
 
 endmodule

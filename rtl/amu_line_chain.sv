@@ -13,31 +13,32 @@ module amu_line_chain
     input  logic                    rst_ni,
     // I2 REQUEST
     input  logic                    i2_valid_i,
-    input  logic                    i2_side_i,                  // decode error or barrier op
+    input  logic                    i2_side_i,                   // decode error or barrier op
     input  slot_t                   i2_slot_i,
+    input  logic       [ LINES-1:0] i2_oh_i,                     // the slot as one bit on a hit
     input  amu_issue_t              i2_issue_i,
-    input  logic                    i2_fast_ok_i,               // matched line held and open
+    input  logic                    i2_fast_ok_i,                // matched line held and open
     output logic                    i2_fast_o,
     // APPENDS
-    input  logic       [ LINES-1:0] add_oh_i,                   // line takes the new entry
-    input  logic                    err_add_i,                  // side chain takes the new entry
+    input  logic       [ LINES-1:0] add_oh_i,                    // line takes the new entry
+    input  logic                    err_add_i,                   // side chain takes the new entry
     input  entry_t                  alloc_entry_i,
     output logic                    link_o,
     output entry_t                  link_prev_o,
     output logic       [ LINES-1:0] nonempty_q_o,
     output logic       [ LINES-1:0] nonempty_d_o,
     // LINE STATE
-    input  logic                    hold_i,                     // no issue this cycle
-    input  logic       [ LINES-1:0] open_q_i,                   // state lets the line issue
+    input  logic                    hold_i,                      // no issue this cycle
+    input  logic       [ LINES-1:0] open_q_i,                    // state lets the line issue
     input  logic       [ LINES-1:0] open_d_i,
     input  logic       [ LINES-1:0] closed_q_i,
     input  logic       [ LINES-1:0] closed_d_i,
     input  logic       [ LINES-1:0] forced_q_i,
     input  logic       [ LINES-1:0] forced_d_i,
-    input  logic       [ LINES-1:0] fill_pending_q_i,           // Filling, fill head not issued
+    input  logic       [ LINES-1:0] fill_pending_q_i,            // Filling, fill head not issued
     input  logic       [ LINES-1:0] fill_pending_d_i,
     input  logic       [ LINES-1:0] failed_q_i,
-    input  fill_idx_t               fill_idx_i       [ LINES],
+    input  fill_idx_t               fill_idx_i        [ LINES],
     output logic       [ LINES-1:0] pop_oh_o,
     // HEAD READ
     output entry_t                  head_entry_o,
@@ -47,10 +48,11 @@ module amu_line_chain
     output amu_issue_t              issue_o,
     output logic                    line_issue_o,
     output slot_t                   line_issue_slot_o,
+    output logic                    line_issue_maybe_o,          // a line op may issue now
     output logic       [STAGES-1:0] stage_valid_o,
-    output slot_t                   stage_slot_o     [STAGES],
-    output logic       [ LINES-1:0] inflight_o,                 // line op in E1 to E5
-    output logic       [ LINES-1:0] inflight_early_o            // line op in E1 to E4
+    output slot_t                   stage_slot_o      [STAGES],
+    output logic       [ LINES-1:0] inflight_o,                  // line op in E1 to E5
+    output logic       [ LINES-1:0] inflight_early_o             // line op in E1 to E4
 );
 
   `include "amu_assert.svh"
@@ -96,6 +98,17 @@ module amu_line_chain
   logic      [STAGES-1:0] shadow_valid_q;
   slot_idx_t              shadow_slot_q                               [STAGES];
 
+  // FP ADD HAZARD
+  // The sum of an FP add exists only at the end of its E4, so an op that
+  // overlaps it in slot, word and lane must not issue in the two cycles after
+  // it. The table op is dropped in P2 and its line stays ready, and the I2 op
+  // appends to its chain. The pick passes over a line whose FP add issued in
+  // the last cycle while another line is ready, so that other lines fill the
+  // cycles such an op would lose.
+  logic                   p2_hazard;
+  logic                   i2_hazard;
+  logic      [ LINES-1:0] fadd_line;
+
   // ISSUE PICK (P1)
   logic      [ LINES-1:0] pick_oh;
   logic                   pick_err;
@@ -113,6 +126,7 @@ module amu_line_chain
       .ready_i    (ready_q),
       .first_i    (first_q),
       .fill_i     (fill_ready_q),
+      .defer_i    (fadd_line),
       .err_ready_i(err_ready_q),
       .pick_oh_o  (pick_oh),
       .pick_err_o (pick_err),
@@ -123,30 +137,35 @@ module amu_line_chain
 
   assign p2_slot = slot_idx_t'(p2_slot_full);
 
-  // FP ADD HAZARD
-  // The sum of an FP add exists only at the end of its E4, so an op that
-  // overlaps it in slot, word and lane must not issue in the two cycles after
-  // it. The table op is dropped in P2 and its line stays ready, so the pick
-  // goes on to other lines meanwhile. The I2 op appends to its chain.
-  logic       p2_hazard;
-  logic       i2_hazard;
-
   // P2 HEAD READ AND ISSUE
-  logic       p2_go;
-  logic       p2_line;
-  logic       p2_fill;
-  logic       p2_next_is_tail;
-  amu_issue_t p2_issue;
-  logic       i2_fast;
-  logic       line_issue;
+  // The line in P2 is also kept as one bit, which selects its records.
+  logic       [LINES-1:0] p2_oh_q;
+  entry_t                 p2_tail;
+  fill_idx_t              p2_fill_idx;
+  logic                   p2_go;
+  logic                   p2_line;
+  logic                   p2_fill;
+  logic                   p2_next_is_tail;
+  amu_issue_t             p2_issue;
+  logic                   i2_fast;
+  logic                   line_issue;
 
   // A pick made before its line closed is dropped here, unless it is the op
   // the snoop lets through or the fill head.
   assign p2_go = p2_valid && !hold_i;
-  assign p2_fill = fill_pending_q_i[p2_slot];
-  assign p2_line = p2_go && !p2_err && (!closed_q_i[p2_slot] || forced_q_i[p2_slot] || p2_fill)
+  assign p2_fill = |(p2_oh_q & fill_pending_q_i);
+  assign p2_line = p2_go && !p2_err && (|(p2_oh_q & (~closed_q_i | forced_q_i | fill_pending_q_i)))
       && !p2_hazard;
-  assign p2_next_is_tail = head_next_i == (p2_err ? err_tail_q : tail_q[p2_slot]);
+  assign p2_next_is_tail = head_next_i == (p2_err ? err_tail_q : p2_tail);
+
+  always_comb begin
+    p2_tail = '0;
+    p2_fill_idx = '0;
+    for (int s = 0; s < LINES; s++) begin
+      p2_tail = p2_tail | (p2_oh_q[s] ? tail_q[s] : '0);
+      p2_fill_idx = p2_fill_idx | (p2_oh_q[s] ? fill_idx_i[s] : '0);
+    end
+  end
 
   always_comb begin
     p2_issue            = head_issue_i;
@@ -156,8 +175,8 @@ module amu_line_chain
     p2_issue.from_table = 1'b1;
     p2_issue.payload    = '0;
     p2_issue.fill       = p2_line && p2_fill;
-    p2_issue.fill_idx   = p2_fill ? fill_idx_i[p2_slot] : '0;
-    if (p2_line && failed_q_i[p2_slot]) begin
+    p2_issue.fill_idx   = p2_fill ? p2_fill_idx : '0;
+    if (p2_line && (|(p2_oh_q & failed_q_i))) begin
       p2_issue.status = ST_ERR_FETCH;
     end
   end
@@ -167,7 +186,7 @@ module amu_line_chain
     i2_fast = 1'b0;
     if (i2_valid_i && !p2_valid && !hold_i) begin
       i2_fast = i2_side_i ? !err_nonempty_q
-                          : (i2_fast_ok_i && !nonempty_q[slot_idx_t'(i2_slot_i)] && !i2_hazard);
+                          : (i2_fast_ok_i && !(|(i2_oh_i & nonempty_q)) && !i2_hazard);
     end
   end
 
@@ -190,7 +209,8 @@ module amu_line_chain
   // The slot of a line issue is chosen by the registered P2 valid, so the
   // snoop compare does not wait for the P2 decision.
   assign line_issue_slot_o = p2_valid ? p2_slot_full : i2_slot_i;
-  assign pop_oh_o = slot_bit(p2_line, p2_slot);
+  assign line_issue_maybe_o = p2_valid ? !p2_err : (i2_valid_i && !i2_side_i);
+  assign pop_oh_o = p2_line ? p2_oh_q : '0;
 
   // P2 HEAD REGISTER
   // The head entry of the line going to P2 is taken here, so that P2 reads
@@ -204,7 +224,7 @@ module amu_line_chain
   entry_t             p2_head_q;
   entry_t             p2_head_d;
 
-  assign next_p2_oh  = hold_i ? slot_bit(p2_valid && !p2_err, p2_slot) : pick_oh;
+  assign next_p2_oh  = hold_i ? p2_oh_q : pick_oh;
   assign next_p2_err = hold_i ? (p2_valid && p2_err) : pick_err;
 
   always_comb begin
@@ -214,7 +234,7 @@ module amu_line_chain
     end
   end
 
-  assign repick = p2_line && next_p2_oh[p2_slot];
+  assign repick = p2_line && (|(next_p2_oh & p2_oh_q));
 
   always_comb begin
     if (next_p2_err) begin
@@ -287,7 +307,15 @@ module amu_line_chain
 
   // An allocated slot is Invalid, so its chain is empty and needs no link.
   assign link_o = (|(add_oh_i & nonempty_q)) || (err_add_i && err_nonempty_q);
-  assign link_prev_o = i2_side_i ? err_tail_q : tail_q[slot_idx_t'(i2_slot_i)];
+  always_comb begin
+    link_prev_o = '0;
+    for (int s = 0; s < LINES; s++) begin
+      link_prev_o = link_prev_o | (i2_oh_i[s] ? tail_q[s] : '0);
+    end
+    if (i2_side_i) begin
+      link_prev_o = err_tail_q;
+    end
+  end
   assign nonempty_q_o = nonempty_q;
   assign nonempty_d_o = nonempty_d;
 
@@ -368,6 +396,8 @@ module amu_line_chain
       end
     end
 
+    assign fadd_line = slot_bit(fadd_valid_q[0], fadd_slot_q[0]);
+
     always_comb begin
       p2_hazard = 1'b0;
       i2_hazard = 1'b0;
@@ -423,6 +453,7 @@ module amu_line_chain
   end else begin : g_no_fadd_hazard
     assign p2_hazard = 1'b0;
     assign i2_hazard = 1'b0;
+    assign fadd_line = '0;
   end
 
   // REGISTERS
@@ -443,6 +474,7 @@ module amu_line_chain
       err_single_q   <= 1'b0;
       err_ready_q    <= 1'b0;
       p2_head_q      <= '0;
+      p2_oh_q        <= '0;
     end else begin
       for (int s = 0; s < LINES; s++) begin
         head_q[s] <= head_d[s];
@@ -459,13 +491,14 @@ module amu_line_chain
       err_single_q   <= err_single_d;
       err_ready_q    <= err_ready_d;
       p2_head_q      <= p2_head_d;
+      p2_oh_q        <= next_p2_oh;
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [LINES-1:0] chain_ok;
-  logic [LINES-1:0] p2_oh;
+  logic [LINES-1:0] p2_oh;  // line in P2 from the slot number
   logic [LINES-1:0] ready_expect;
 
   assign p2_oh = slot_bit(p2_valid && !p2_err, p2_slot);
@@ -482,6 +515,7 @@ module amu_line_chain
   `AMU_ASSERT(ChainHeadTail, &chain_ok)
   `AMU_ASSERT(ErrChainHeadTail, !err_single_q || (err_nonempty_q && err_head_q == err_tail_q))
   `AMU_ASSERT(ReadyMatchesRecords, ready_q == ready_expect)
+  `AMU_ASSERT(P2OneHot, p2_oh_q == p2_oh)
   `AMU_ASSERT(ErrReadyMatchesRecords,
               err_ready_q == (err_nonempty_q && !(p2_valid && p2_err && err_single_q)))
   `AMU_ASSERT(P2HeadIsLineHead,
@@ -491,7 +525,7 @@ module amu_line_chain
   `AMU_ASSERT(PopErrNonEmpty, p2_go && p2_err |-> err_nonempty_q)
   `AMU_ASSERT(OneIssue, !(p2_valid && i2_fast))
   `AMU_ASSERT(NoIssueInHold, hold_i |-> !issue_o.valid)
-  `AMU_ASSERT(LineIssueSlot, line_issue |-> line_issue_slot_o == issue_o.slot)
+  `AMU_ASSERT(LineIssueSlot, line_issue |-> line_issue_maybe_o && line_issue_slot_o == issue_o.slot)
   `AMU_ASSERT(FastOnlyWithEmptyChain,
               i2_fast && !i2_side_i |-> !nonempty_q[slot_idx_t'(i2_slot_i)] && i2_fast_ok_i)
   `AMU_ASSERT(AddOneLine, $onehot0(add_oh_i) && !(err_add_i && (|add_oh_i)))

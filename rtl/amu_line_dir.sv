@@ -126,12 +126,16 @@ module amu_line_dir
   slot_idx_t refetch_slot_q;
   slot_idx_t refetch_slot_d;
 
+  logic [LINES-1:0] held;
+  logic [LINES-1:0] dirty;
+
   // Chains and issue
   logic [LINES-1:0] nonempty_q;
   logic [LINES-1:0] nonempty_d;
   logic [LINES-1:0] pop_oh;
   logic line_issue;
   slot_t line_issue_slot;
+  logic line_issue_maybe;  // a line op in P2 or I2 may issue
   logic [STAGES-1:0] stage_valid;
   slot_t stage_slot[STAGES];
   logic [LINES-1:0] inflight;  // line op in E1 to E5
@@ -174,6 +178,7 @@ module amu_line_dir
   logic i2_line_op_q;
   logic i2_hit_q;
   slot_idx_t i2_slot_q;
+  logic [LINES-1:0] i2_oh_q;  // i2_slot_q as one bit on a hit
   line_addr_t i2_line_q;
   amu_issue_t i2_issue_q;
 
@@ -189,6 +194,8 @@ module amu_line_dir
   logic i2_stall;
   logic i2_go;
   slot_idx_t i2_res_slot;
+  logic [LINES-1:0] i2_res_oh;
+  logic [LINES-1:0] i1_oh;
   logic [LINES-1:0] i2_pin;
 
   assign cam_key = snp_lookup_i.valid ? snp_lookup_i.line_addr : dec_req_i.line_addr;
@@ -207,6 +214,7 @@ module amu_line_dir
   assign i1_same_as_i2 = i2_valid_q && !i2_side && (i2_line_q == dec_req_i.line_addr);
   assign i1_hit = i1_same_as_i2 || (|cam_hit);
   assign i1_slot = i1_same_as_i2 ? i2_res_slot : cam_slot;
+  assign i1_oh = i1_same_as_i2 ? i2_res_oh : cam_hit;
 
   always_comb begin
     i1_issue = '0;
@@ -235,6 +243,7 @@ module amu_line_dir
       i2_line_op_q <= 1'b0;
       i2_hit_q     <= 1'b0;
       i2_slot_q    <= '0;
+      i2_oh_q      <= '0;
       i2_line_q    <= '0;
       i2_issue_q   <= '0;
     end else if (i1_take) begin
@@ -242,6 +251,7 @@ module amu_line_dir
       i2_line_op_q <= dec_req_i.line_op;
       i2_hit_q     <= i1_hit;
       i2_slot_q    <= i1_slot;
+      i2_oh_q      <= i1_oh;
       i2_line_q    <= dec_req_i.line_addr;
       i2_issue_q   <= i1_issue;
     end else if (i2_go) begin
@@ -251,13 +261,14 @@ module amu_line_dir
 
   // I2 RE-READ AND DECISION
   // The record is read again because a grant, WbAck or eviction may have
-  // changed it since the search.
+  // changed it since the search. The read selects by the one-hot slot, which
+  // keeps the decode of the slot number off the fast-path decision.
   // A hit whose line took its Grant with error after the search joins the
   // failed chain. The request was on the port before that Grant, so it fails.
   assign i2_side = !i2_line_op_q;
-  assign i2_match = i2_hit_q && (line_valid[i2_slot_q] || failed_q[i2_slot_q]);
+  assign i2_match = i2_hit_q && (|(i2_oh_q & (line_valid | failed_q)));
 
-  assign i2_fast_ok = i2_side || (i2_match && is_held(state_q[i2_slot_q]) && !closed_q[i2_slot_q]);
+  assign i2_fast_ok = i2_side || (i2_match && (|(i2_oh_q & held & ~closed_q)));
 
   assign i2_append = i2_valid_q && !i2_side && i2_match && !i2_fast;
   assign i2_err_append = i2_valid_q && i2_side && !i2_fast;
@@ -268,7 +279,8 @@ module amu_line_dir
   assign i2_stall = i2_miss && !i2_alloc;
   assign i2_go = i2_valid_q && !i2_stall;
   assign i2_res_slot = i2_match ? i2_slot_q : alloc_slot_q;
-  assign i2_pin = slot_bit(i2_valid_q && !i2_side && i2_hit_q, i2_slot_q);
+  assign i2_res_oh = i2_match ? i2_oh_q : slot_bit(1'b1, alloc_slot_q);
+  assign i2_pin = (i2_valid_q && !i2_side) ? i2_oh_q : '0;
 
   assign alloc_o = i2_go;
   always_comb begin
@@ -300,43 +312,45 @@ module amu_line_dir
       .FP_EN (FP_EN),
       .STAGES(STAGES)
   ) u_line_chain (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .i2_valid_i       (i2_valid_q),
-      .i2_side_i        (i2_side),
-      .i2_slot_i        (slot_t'(i2_slot_q)),
-      .i2_issue_i       (i2_issue_q),
-      .i2_fast_ok_i     (i2_fast_ok),
-      .i2_fast_o        (i2_fast),
-      .add_oh_i         (alloc_oh | append_oh),
-      .err_add_i        (i2_err_append),
-      .alloc_entry_i    (alloc_entry_i),
-      .link_o           (link_o),
-      .link_prev_o      (link_prev_o),
-      .nonempty_q_o     (nonempty_q),
-      .nonempty_d_o     (nonempty_d),
-      .hold_i           (hold),
-      .open_q_i         (open_q),
-      .open_d_i         (open_d),
-      .closed_q_i       (closed_q),
-      .closed_d_i       (closed_d),
-      .forced_q_i       (forced_q),
-      .forced_d_i       (forced_d),
-      .fill_pending_q_i (fill_pending_q),
-      .fill_pending_d_i (fill_pending_d),
-      .failed_q_i       (failed_q),
-      .fill_idx_i       (fill_idx_q),
-      .pop_oh_o         (pop_oh),
-      .head_entry_o     (head_entry_o),
-      .head_issue_i     (head_issue_i),
-      .head_next_i      (head_next_i),
-      .issue_o          (issue_o),
-      .line_issue_o     (line_issue),
-      .line_issue_slot_o(line_issue_slot),
-      .stage_valid_o    (stage_valid),
-      .stage_slot_o     (stage_slot),
-      .inflight_o       (inflight),
-      .inflight_early_o (inflight_early)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .i2_valid_i        (i2_valid_q),
+      .i2_side_i         (i2_side),
+      .i2_slot_i         (slot_t'(i2_slot_q)),
+      .i2_oh_i           (i2_oh_q),
+      .i2_issue_i        (i2_issue_q),
+      .i2_fast_ok_i      (i2_fast_ok),
+      .i2_fast_o         (i2_fast),
+      .add_oh_i          (alloc_oh | append_oh),
+      .err_add_i         (i2_err_append),
+      .alloc_entry_i     (alloc_entry_i),
+      .link_o            (link_o),
+      .link_prev_o       (link_prev_o),
+      .nonempty_q_o      (nonempty_q),
+      .nonempty_d_o      (nonempty_d),
+      .hold_i            (hold),
+      .open_q_i          (open_q),
+      .open_d_i          (open_d),
+      .closed_q_i        (closed_q),
+      .closed_d_i        (closed_d),
+      .forced_q_i        (forced_q),
+      .forced_d_i        (forced_d),
+      .fill_pending_q_i  (fill_pending_q),
+      .fill_pending_d_i  (fill_pending_d),
+      .failed_q_i        (failed_q),
+      .fill_idx_i        (fill_idx_q),
+      .pop_oh_o          (pop_oh),
+      .head_entry_o      (head_entry_o),
+      .head_issue_i      (head_issue_i),
+      .head_next_i       (head_next_i),
+      .issue_o           (issue_o),
+      .line_issue_o      (line_issue),
+      .line_issue_slot_o (line_issue_slot),
+      .line_issue_maybe_o(line_issue_maybe),
+      .stage_valid_o     (stage_valid),
+      .stage_slot_o      (stage_slot),
+      .inflight_o        (inflight),
+      .inflight_early_o  (inflight_early)
   );
 
   // SNOOPS
@@ -357,6 +371,7 @@ module amu_line_dir
       .stage_valid_i   (stage_valid),
       .stage_slot_i    (stage_slot),
       .issue_valid_i   (line_issue),
+      .issue_maybe_i   (line_issue_maybe),
       .issue_slot_i    (line_issue_slot),
       .line_evt_i      (line_evt_i),
       .query_slot_o    (snp_query_slot_o),
@@ -391,8 +406,6 @@ module amu_line_dir
   assign release_o.slot = snp_release_slot;
 
   // EVICTOR
-  logic [LINES-1:0] held;
-  logic [LINES-1:0] dirty;
   logic [LINES-1:0] evict_ok;
   logic [LINES-1:0] use_clear;
 
@@ -424,8 +437,8 @@ module amu_line_dir
 
   // EVENTS OF THIS CYCLE
   assign alloc_oh = slot_bit(i2_alloc, alloc_slot_q);
-  assign append_oh = slot_bit(i2_append, i2_slot_q);
-  assign touch_oh = alloc_oh | append_oh | slot_bit(i2_fast && !i2_side, i2_slot_q);
+  assign append_oh = i2_append ? i2_oh_q : '0;
+  assign touch_oh = alloc_oh | append_oh | ((i2_fast && !i2_side) ? i2_oh_q : '0);
   assign grant_oh = slot_bit(grant_i.valid, slot_idx_t'(grant_i.slot));
 
   // Requests still queued at the port for a failed line fail with it.
@@ -583,18 +596,19 @@ module amu_line_dir
   assign snp_refetch_taken = snp_refetch.valid && !refetch_valid_q;
 
   // STATUS
+  // Line states are taken from the registers, which delays the status by one
+  // cycle and keeps the snoop release off this path. A line turns busy only
+  // under an entry in use or from a held state, so idle never rises early.
   logic             busy_d;
   logic             held_d;
   logic [LINES-1:0] busy_line;
-  logic [LINES-1:0] held_line;
 
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
-      busy_line[s] = state_d[s] inside {LINE_FETCHING, LINE_FILLING, LINE_EVICTING};
-      held_line[s] = is_held(state_d[s]);
+      busy_line[s] = state_q[s] inside {LINE_FETCHING, LINE_FILLING, LINE_EVICTING};
     end
     busy_d = i1_take || (i2_valid_q && !i2_go) || refetch_valid_d || (|busy_line);
-    held_d = |held_line;
+    held_d = |held;
   end
 
   // REGISTERS
@@ -688,6 +702,7 @@ module amu_line_dir
   `AMU_ASSERT(DecLineAddr,
               dec_valid_i |-> dec_req_i.line_addr == dec_req_i.flit.addr[ADDR_W-1:LINE_OFFSET_W])
   `AMU_ASSERT(DecAcceptHasEntry, i1_take |-> entry_avail_i)
+  `AMU_ASSERT(I2OneHotSlot, i2_valid_q |-> i2_oh_q == slot_bit(i2_hit_q, i2_slot_q))
   `AMU_ASSERT(I2HeldWhileStalled, i2_stall |=> i2_valid_q && $stable(i2_line_q) && $stable
                                   (i2_issue_q))
   `AMU_ASSERT(FetchingHasChain, &fetching_has_chain)

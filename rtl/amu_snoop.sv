@@ -23,6 +23,7 @@ module amu_snoop
     input logic [STAGES-1:0] stage_valid_i,  // line ops in E1 to E5
     input slot_t stage_slot_i[STAGES],
     input logic issue_valid_i,  // line op issued this cycle
+    input logic issue_maybe_i,  // line op in P2 or I2, which may issue this cycle
     input slot_t issue_slot_i,
     input amu_line_evt_t line_evt_i,
     output slot_t query_slot_o,
@@ -136,6 +137,8 @@ module amu_snoop
   logic            cls_held;
   logic            cls_busy;
   logic            cls_force;
+  logic            cls_maybe;
+  logic            cls_force_early;
   logic            cls_wait;
   logic            cls_fill_done;
   logic            cls_dirty;
@@ -158,9 +161,15 @@ module amu_snoop
   assign cls_busy = in_flight(cls_slot, 1'b1) || (issue_valid_i && issue_slot_i == cls_slot);
   assign cls_force = cls_closable && cls_held && !cls_busy && nonempty_i[slot_idx_t'(cls_slot)];
   assign cls_fill_done = evt_on(cls_slot) && line_evt_i.fill;
-  assign cls_wait = cls_force || in_flight(
+  // The answer decision takes an op that may issue now as issued, so it does
+  // not wait for the issue decision. Such a snoop answers from the drain.
+  assign cls_maybe = issue_maybe_i && issue_slot_i == cls_slot;
+  assign cls_force_early = cls_closable && cls_held && !in_flight(
+      cls_slot, 1'b1
+  ) && nonempty_i[slot_idx_t'(cls_slot)];
+  assign cls_wait = cls_force_early || cls_maybe || in_flight(
       cls_slot, 1'b0
-  ) || (issue_valid_i && issue_slot_i == cls_slot) || (cls_state == LINE_FILLING && !cls_fill_done);
+  ) || (cls_state == LINE_FILLING && !cls_fill_done);
   assign cls_dirty = cls_state == LINE_UNIQUE_DIRTY || (evt_on(cls_slot) && line_evt_i.modified);
 
   assign query_slot_o = cls_slot;
@@ -500,7 +509,12 @@ module amu_snoop
   `AMU_ASSERT_KNOWN(SnoopReadKnown, read_o.valid)
   `AMU_ASSERT_KNOWN(SnoopHoldKnown, hold_o)
 
+  `AMU_ASSERT(IssueWasExpected, issue_valid_i |-> issue_maybe_i)
+  `AMU_ASSERT(ForceOnlyWhenExpected, cls_valid && cls_force |-> cls_force_early)
   `AMU_COVER(SnoopForced, force_valid_o)
+  `AMU_COVER(
+      SnoopDrainsForDroppedIssue,
+      cls_valid && cls_closable && cls_maybe && !cls_force_early && !(issue_valid_i && issue_slot_i == cls_slot))
   `AMU_COVER(SnoopFillingClosed, close_valid_o && cls_state == LINE_FILLING)
   `AMU_COVER(SnoopReleaseRefetch, release_valid_o && release_chain_i)
   `AMU_COVER(SnoopHold, hold_o)

@@ -382,6 +382,7 @@ class amu_tb_tests;
       "fp_random": test_fp_random();
       "same_line_fp_lanes": test_same_line_fp_lanes();
       "issue_hold_error_waiting": test_issue_hold_error_waiting();
+      "fp_hold_other_line": test_fp_hold_other_line();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask

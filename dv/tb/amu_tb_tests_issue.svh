@@ -53,3 +53,56 @@
               "snoop answered after %0d cycles, bound %0d", env.home.snoop_worst, cfg.snoop_bound));
     finish();
   endtask
+
+  // FP ADDS TO ONE LANE BESIDE AN INTEGER STREAM
+  // Each FP add holds the next op of its lane for two cycles. The other line
+  // must fill those cycles, so the two streams together keep one op per cycle.
+  // The first bursts run before both chains hold ops, so the rate is taken
+  // over the responses after them.
+  task automatic test_fp_hold_other_line();
+    int unsigned burst = knob("BURST", 12);
+    int unsigned n = burst * knob("BURSTS", 25);
+    line_addr_t fp_line;
+    line_addr_t int_line;
+    amu_op first[2];
+    amu_op ops[$];
+    int unsigned t_first;
+    int unsigned rsp_cycles[$];
+    int unsigned skip;
+    real span_rate;
+    if (!cfg.fp_en) tb_fail("fp_hold_other_line needs a build with FP_EN=1");
+    start();
+    env.sink.resize(64);
+    fp_line = fresh_line();
+    int_line = fresh_line();
+    first[0] = mk(OP_OR, SIZE_8B, addr_of(fp_line, 0), 64'd0);
+    first[1] = mk(OP_OR, SIZE_8B, addr_of(int_line, 0), 64'd0);
+    foreach (first[i]) send(first[i]);
+    foreach (first[i]) wait_response(first[i]);
+    wait_cycles(20);
+    t_first = env.cycle + 1;
+    // Bursts let both chains hold ops at once. Integer bursts open and close
+    // the stream, so the FP adds never run alone.
+    for (int unsigned i = 0; i <= n; i += burst) begin
+      for (int unsigned k = 0; k < 3 * burst; k++) begin
+        ops.push_back(mk(OP_ADD, SIZE_8B, addr_of(int_line, 8 * (k % WORDS_PER_LINE)), 64'd3));
+      end
+      if (i == n) break;
+      for (int unsigned k = 0; k < burst; k++) begin
+        ops.push_back(mk(OP_FADD, SIZE_4B, addr_of(fp_line, 8), 64'h3F80_0000));
+      end
+    end
+    foreach (ops[i]) send(ops[i], t_first);
+    wait_quiet();
+    foreach (ops[i]) rsp_cycles.push_back(ops[i].rsp_cycle);
+    rsp_cycles.sort();
+    skip = 4 * burst;
+    span_rate = real'(rsp_cycles.size() - skip) / real'(rsp_cycles[$] - rsp_cycles[skip] + 1);
+    $display(
+        "INFO %0d FP adds to one lane and %0d integer ops to another line in bursts of %0d, answered in cycles %0d to %0d, rate taken from cycle %0d",
+        n, ops.size() - n, burst, rsp_cycles[0], rsp_cycles[$], rsp_cycles[skip]);
+    tb_measure("fp_one_lane_beside_int_line_ops_per_cycle", $sformatf("%0.3f", span_rate));
+    finish();
+    if (span_rate < 0.99)
+      tb_fail($sformatf("%0.3f ops per cycle over the responses, target 1", span_rate));
+  endtask
