@@ -385,6 +385,20 @@ package amu_pkg;
     barrier_id_t barrier;
   } amu_bar_wake_t;
 
+  // Waiter list link written at a park: the parked entry points at the
+  // key's previous head
+  typedef struct packed {
+    logic   valid;
+    entry_t entry;
+    entry_t next;
+  } amu_link_evt_t;
+
+  // A woken waiter whose response is queued now
+  typedef struct packed {
+    logic   valid;
+    entry_t entry;
+  } amu_wake_evt_t;
+
   // ERROR EVENT, to the error status registers
   typedef struct packed {
     logic        valid;
