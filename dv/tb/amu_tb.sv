@@ -4,7 +4,7 @@ module amu_tb
   import amu_tb_pkg::*;
 #(
     parameter bit FP_EN = 1'b0,
-    parameter bit SYNC_EN = 1'b0,
+    parameter bit SYNC_EN = 1'b1,
     parameter int unsigned LINES = amu_pkg::LINES,
     parameter int unsigned ENTRIES = amu_pkg::ENTRIES,
     parameter int unsigned FETCH_SLOTS = amu_pkg::FETCH_SLOTS,

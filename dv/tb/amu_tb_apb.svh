@@ -13,6 +13,7 @@ endclass
 class amu_apb_driver;
   amu_apb_xfer                  queue   [$];
   amu_apb_xfer                  current;
+  amu_apb_xfer                  finished[$];  // for the reference model
   bit                           access;
 
   logic        [APB_ADDR_W-1:0] paddr;
@@ -68,6 +69,7 @@ class amu_apb_driver;
     current.slverr = pslverr;
     current.end_cycle = cycle;
     current.done = 1'b1;
+    finished.push_back(current);
     current = null;
   endfunction
 

@@ -3,7 +3,7 @@ class amu_op;
   int unsigned          seq;
   amu_req_flit_t        flit;
   int unsigned          not_before;
-  bit                   auto_txn                                        = 1'b1;
+  bit                   auto_txn                                         = 1'b1;
 
   int unsigned          arrival;
   int unsigned          ahead;  // requests outstanding when it arrived
@@ -19,6 +19,7 @@ class amu_op;
   bit                   performed;
   amu_status_e          exp_status;
   bit            [63:0] exp_data;
+  amu_sync_rec          sync;
 
   function string describe();
     return $sformatf(
@@ -137,10 +138,12 @@ class amu_ref_model;
   int unsigned progress_waived;
   int unsigned snoop_checks;
   bit progress_rule = 1'b1;
+  amu_sync_model sync;
 
   function new(amu_tb_cfg cfg, amu_mem mem);
     this.cfg = cfg;
     this.mem = mem;
+    sync = new(cfg, this);
   endfunction
 
   function amu_line_rec line_rec(line_addr_t line);
@@ -170,8 +173,11 @@ class amu_ref_model;
     else if (addr_op && (f.addr % size_bytes(f.size)) != 0) op.dec_status = ST_ERR_ALIGN;
     else begin
       op.dec_status = ST_OK;
-      if (!int_op) tb_fail($sformatf("reference model has no expectation for %s", op.describe()));
-      op.line_op = 1'b1;
+      if (sync_op) sync.decode(op);
+      else begin
+        if (!int_op) tb_fail($sformatf("reference model has no expectation for %s", op.describe()));
+        op.line_op = 1'b1;
+      end
     end
   endfunction
 
@@ -232,6 +238,7 @@ class amu_ref_model;
     op.link_index = link_requests++;
     op.sent = 1'b1;
     decode(op);
+    sync.on_request(op, cycle);
     outstanding[key] = op;
     sent++;
     last_progress = cycle;
@@ -280,6 +287,7 @@ class amu_ref_model;
     if (credit) link_credits++;
     taken = int'(link_credits) - int'(REQ_CREDITS) - int'(link_credit_returns);
     taken_at[cycle] = (taken > 0) ? taken : 0;
+    sync.tick(cycle);
   endfunction
 
   function int unsigned taken_by(int unsigned cycle);
@@ -318,6 +326,7 @@ class amu_ref_model;
     answered++;
     status_count[rsp.status]++;
     last_progress = cycle;
+    if (sync.on_response(op, cycle)) return;
     if (!op.line_op) begin
       op.resolved   = 1'b1;
       op.exp_status = op.dec_status;
@@ -362,13 +371,18 @@ class amu_ref_model;
   // Ops to one line are checked in arrival order, so an answer that overtakes
   // an earlier op of its line waits here until that op is answered.
   function void resolve(amu_line_rec rec, bit force_all);
-    while (rec.pending.size() > 0 && (rec.pending[0].have_rsp || force_all)) begin
+    while (rec.pending.size() > 0 && (rec.pending[0].have_rsp || force_all ||
+                                      rec.pending[0].flit.opcode == OP_WAIT_ADDR)) begin
       amu_op op = rec.pending.pop_front();
       amu_status_e st;
       bit [63:0] old;
       bit wrote;
       int unsigned beat;
       op.resolved = 1'b1;
+      if (op.flit.opcode == OP_WAIT_ADDR) begin
+        sync.resolve_wait(rec, op);
+        continue;
+      end
       if (op.have_rsp && op.rsp.status == ST_ERR_FETCH) begin
         op.exp_status = ST_ERR_FETCH;
         op.exp_data   = '0;
@@ -393,6 +407,7 @@ class amu_ref_model;
                   op.rsp_cycle
                   ));
         execute(op, rec.value, rec.value, st, old, wrote);
+        if (wrote && op.have_rsp) sync.on_line_write(rec, op);
         op.performed  = 1'b1;
         op.exp_status = st;
         op.exp_data   = old;
@@ -534,7 +549,9 @@ class amu_ref_model;
           // the snoop counts, as its request credit shows.
           if (i < arrived && rec.hist[i].performed && rec.hist[i].arrival + 2 <= rel.snoop_cycle &&
               rec.hist[i].rsp_cycle >= rel.snoop_cycle &&
-              rec.hist[i].link_index < taken_by(rel.snoop_cycle + 1)) begin
+              rec.hist[i].link_index < taken_by(
+                  rel.snoop_cycle + 1
+              )) begin
             progress_op = i;
             break;
           end
@@ -612,6 +629,7 @@ class amu_ref_model;
                 "%s of line 0x%011h in cycle %0d after a write", rel.what, rec.line, rel.cycle));
       end
 
+      sync.on_release(rec, rel, lo);
       for (int k = 0; k < match; k++) void'(rec.hist.pop_front());
       for (int k = 0; k < last_fit - match; k++) rec.hist[k].carried = 1'b1;
       rec.written = 1'b0;
@@ -683,10 +701,12 @@ class amu_ref_model;
       rec.window_start  = cycle;
     end
     outstanding.delete();
+    sync.on_unit_reset();
   endfunction
 
   // END OF TEST
   function void final_check(bit held[line_addr_t]);
+    sync.final_check();
     if (outstanding.size() != 0) begin
       foreach (outstanding[k]) begin
         tb_fail(

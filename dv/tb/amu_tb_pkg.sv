@@ -167,10 +167,17 @@ package amu_tb_pkg;
     int unsigned snoop_bound = 25;
   endclass
 
+  typedef class amu_sync_rec;
+  typedef class amu_sync_model;
+  typedef class amu_rsp_sink;
+  typedef class amu_apb_driver;
+  typedef class amu_apb_xfer;
+
   `include "amu_tb_model.svh"
   `include "amu_tb_fabric.svh"
   `include "amu_tb_home.svh"
   `include "amu_tb_apb.svh"
+  `include "amu_tb_sync_model.svh"
   `include "amu_tb_env.svh"
   `include "amu_tb_tests.svh"
 

@@ -12,6 +12,8 @@ class amu_traffic;
   int unsigned credit_returns = 0;
   int unsigned cas_hit_percent = 60;
   int unsigned max_queue = 16;
+  int unsigned sync_percent = 0;  // barrier ops and waits, when the sync engine is built
+  int unsigned barriers = 8;  // barrier ids the sync ops use, from 0
 endclass
 
 // TEST LIBRARY
@@ -24,9 +26,11 @@ class amu_tb_tests;
   int unsigned src_rr;
 
   function new(amu_tb_env env);
-    this.env  = env;
-    this.cfg  = env.cfg;
+    this.env = env;
+    this.cfg = env.cfg;
     next_line = line_addr_t'({$urandom(), $urandom()}) & ~line_addr_t'(16'hFFFF);
+    env.model.sync.rsp_sink = env.sink;
+    env.model.sync.apb = env.apb;
   endfunction
 
   // A plusarg of the same name overrides a test setting when a failure is reduced.
@@ -110,7 +114,14 @@ class amu_tb_tests;
 
   task automatic wait_quiet(int unsigned timeout = 100000);
     int unsigned start = env.cycle;
+    int unsigned woke = 0;
     while (env.drv.queue.size() != 0 || env.model.outstanding.size() != 0) begin
+      // waits left parked with nothing else in flight are woken
+      if (env.drv.queue.size() == 0 && env.model.sync.only_parked_left() &&
+          env.cycle > env.model.last_progress + 50 && env.cycle > woke + 400) begin
+        woke = env.cycle;
+        wake_parked();
+      end
       @(env.tick);
       if (env.cycle > start + timeout)
         tb_fail($sformatf("requests still outstanding after %0d cycles", timeout));
@@ -306,6 +317,7 @@ class amu_tb_tests;
       if (chance(t.hot_percent)) line = t.base + $urandom_range(t.hot - 1);
       else line = t.base + $urandom_range(t.pool - 1);
       if (chance(t.error_percent)) op = random_error_op(line);
+      else if (cfg.sync_en && chance(t.sync_percent)) op = random_sync_op(line, t.barriers);
       else op = random_op(line, t.cas_hit_percent);
       if (returns_left > 0 && $urandom_range(t.ops) < t.credit_returns) begin
         op.flit.opcode = OP_CREDIT_RETURN;
@@ -322,6 +334,8 @@ class amu_tb_tests;
     end
     cfg.sources = saved_sources;
   endtask
+
+  `include "amu_tb_tests_sync.svh"
 
   // TESTS
   task automatic run(string name);
@@ -367,6 +381,15 @@ class amu_tb_tests;
       "snoop_dirty_and_clean": test_snoop_dirty_and_clean();
       "snoop_crosses_writeback": test_snoop_crosses_writeback();
       "snoop_bound": test_snoop_bound();
+      "barrier_basic": test_barrier_basic();
+      "barrier_generation_wrap": test_barrier_generation_wrap();
+      "barrier_setup_race": test_barrier_setup_race();
+      "barrier_arrival_rate": test_barrier_arrival_rate();
+      "wait_addr": test_wait_addr();
+      "wait_barrier": test_wait_barrier();
+      "wait_drain": test_wait_drain();
+      "sync_random": test_sync_random();
+      "sync_absent": test_sync_absent();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1370,6 +1393,10 @@ class amu_tb_tests;
     t.gap_max = 40;
     t.credit_returns = 1;
     cfg.sources = 256;
+    if (cfg.sync_en) begin
+      t.sync_percent = knob("SYNC_PERCENT", 10);
+      sync_barriers(t.barriers);
+    end
     traffic(t);
     wait_quiet(400000);
     env.sink.set_backpressure(100, 0, 0, 0);
@@ -1401,6 +1428,19 @@ class amu_tb_tests;
       ops.push_back(mk(OP_BARRIER_ARRIVE, SIZE_8B, 48'd1, rand64()));
       ops.push_back(mk(OP_WAIT_ADDR, SIZE_8B, addr_of(line, 16), rand64()));
       ops.push_back(mk(OP_WAIT_BARRIER, SIZE_8B, 48'd2, rand64()));
+    end else begin
+      // barrier 1 takes two participants and barrier 2 is disabled, see measure_hits
+      ops.push_back(mk(OP_BARRIER_ARRIVE, SIZE_8B, 48'd1, rand64()));
+      ops.push_back(mk(OP_BARRIER_ARRIVE, SIZE_1B, 48'd1, rand64()));
+      ops.push_back(mk(OP_BARRIER_ARRIVE, SIZE_8B, 48'd2, rand64()));
+      ops.push_back(mk(OP_BARRIER_ARRIVE, SIZE_8B, 48'd64, rand64()));
+      ops.push_back(mk(OP_WAIT_ADDR, SIZE_8B, addr_of(line, 16), rand64()));
+      ops.push_back(mk(OP_WAIT_ADDR, SIZE_4B, addr_of(line, 28), rand64()));
+      ops.push_back(mk(OP_WAIT_ADDR, SIZE_2B, addr_of(line, 2), rand64()));
+      ops.push_back(mk(OP_WAIT_ADDR, SIZE_8B, addr_of(line, 20), rand64()));
+      ops.push_back(mk(OP_WAIT_BARRIER, SIZE_8B, 48'd1, rand64()));
+      ops.push_back(mk(OP_WAIT_BARRIER, SIZE_8B, 48'd2, rand64()));
+      ops.push_back(mk(OP_WAIT_BARRIER, SIZE_8B, 48'd100, rand64()));
     end
     ops.push_back(mk(4'hE, SIZE_8B, addr_of(line, 0), rand64()));
     ops.push_back(mk(OP_ADD, SIZE_2B, addr_of(line, 2), rand64()));
@@ -1416,11 +1456,20 @@ class amu_tb_tests;
     warm = mk(OP_OR, SIZE_8B, addr_of(line, 0), 64'd0);
     send(warm);
     wait_response(warm);
+    if (cfg.sync_en) begin
+      bar_setup(1, 1'b1, 2);
+      bar_setup(2, 1'b0, 1);
+    end
     latency_ops(line, ops);
     foreach (ops[i]) begin
       int unsigned latency;
       if (ops[i].flit.opcode == OP_CAS)
         ops[i].flit.compare = guess(ops[i].flit.addr, ops[i].flit.size);
+      // waits that answer at once
+      if (ops[i].flit.opcode == OP_WAIT_ADDR)
+        ops[i].flit.compare = ~guess(ops[i].flit.addr, ops[i].flit.size);
+      if (ops[i].flit.opcode == OP_WAIT_BARRIER && ops[i].flit.addr < BARRIERS)
+        ops[i].flit.compare = 64'(bar_generation(int'(ops[i].flit.addr)) ^ 16'h8000);
       wait_cycles(idle);
       if (env.drv.credits == 0 || env.sink.dut_credits == 0 || env.model.outstanding.size() != 0)
         tb_fail("hit latency measured without credits or with traffic in flight");

@@ -1,0 +1,1049 @@
+  // SYNC HELPERS
+  int unsigned sync_parks_seen;  // waits seen parked for a while
+
+  task automatic need_sync();
+    if (!cfg.sync_en) tb_fail("the sync engine is not built in this build (SYNC_EN = 0)");
+  endtask
+
+  task automatic bar_setup(int b, bit enable, int unsigned participants);
+    reg_write(REG_BAR_SELECT, 32'(b));
+    reg_write(REG_BAR_CONFIG, {16'($urandom()), 8'(participants - 1), 7'($urandom()), enable});
+  endtask
+
+  task automatic bar_set_gen(int b, bit [15:0] generation);
+    reg_write(REG_BAR_SELECT, 32'(b));
+    reg_write(REG_BAR_GEN, {16'($urandom()), generation});
+  endtask
+
+  // Any state the model still allows, for stimulus only.
+  function bit [15:0] bar_generation(int b);
+    return env.model.sync.bars[b].hyps[0].generation;
+  endfunction
+
+  // Reads the barrier registers once the model has one state for the barrier.
+  task automatic bar_check(int b, string what);
+    bit enable;
+    int unsigned participants;
+    int unsigned count;
+    bit [15:0] generation;
+    wait_cycles(10);
+    if (!env.model.sync.barrier_state(b, enable, participants, count, generation)) begin
+      env.model.sync.dump_barrier(b);
+      tb_fail($sformatf("%s: barrier %0d has more than one possible state", what, b));
+    end
+    reg_write(REG_BAR_SELECT, 32'(b));
+    reg_expect(REG_BAR_SELECT, '1, 32'(b), {what, ": BAR_SELECT"});
+    reg_expect(REG_BAR_CONFIG, '1, {16'd0, 8'(participants - 1), 7'd0, enable}, {
+               what, ": BAR_CONFIG"});
+    reg_expect(REG_BAR_GEN, '1, {16'd0, generation}, {what, ": BAR_GEN"});
+    reg_expect(REG_BAR_STATUS, '1, 32'(count), {what, ": BAR_STATUS"});
+  endtask
+
+  function amu_op arrive(int unsigned b, int src = -1);
+    return mk(OP_BARRIER_ARRIVE, amu_size_e'($urandom_range(3)), 48'(b), rand64(), rand64(), src);
+  endfunction
+
+  function amu_op wait_bar(int unsigned b, bit [15:0] generation, int src = -1);
+    return mk(
+        OP_WAIT_BARRIER,
+        amu_size_e'($urandom_range(
+            3
+        )),
+        48'(b),
+        rand64(),
+        {
+          rand64() >> 16, generation
+        },
+        src
+    );
+  endfunction
+
+  // The operand bits above the size are random, as they are ignored.
+  function amu_op wait_word(addr_t addr, amu_size_e size, bit [63:0] expected, int src = -1);
+    bit [63:0] compare = (expected & size_mask(size)) | (rand64() & ~size_mask(size));
+    return mk(OP_WAIT_ADDR, size, addr, rand64(), compare, src);
+  endfunction
+
+  // The word as the model has it, with nothing in flight to its line.
+  function bit [63:0] word_now(addr_t addr, amu_size_e size);
+    amu_line_rec rec = env.model.line_rec(line_of(addr));
+    bit [63:0] value = '0;
+    for (int b = 0; b < size_bytes(size); b++)
+    value[8*b+:8] = rec.value[8*(addr[LINE_OFFSET_W-1:0]+b)+:8];
+    return value;
+  endfunction
+
+  function amu_op park_word(addr_t addr, amu_size_e size, int src = -1);
+    return wait_word(addr, size, word_now(addr, size), src);
+  endfunction
+
+  // Waits still unanswered after some cycles show that waits do park.
+  task automatic note_parked(amu_op ops[$], int unsigned cycles, output int unsigned parked);
+    wait_cycles(cycles);
+    parked = 0;
+    foreach (ops[i]) if (!ops[i].have_rsp) parked++;
+    sync_parks_seen += parked;
+    if (parked != ops.size())
+      $display(
+          "INFO %0d of %0d waits answered within %0d cycles with no wake event",
+          ops.size() - parked,
+          ops.size(),
+          cycles
+      );
+  endtask
+
+  // None of the ops was answered by the cycle.
+  function bit parked_through(amu_op ops[$], int unsigned cycle);
+    foreach (ops[i]) if (ops[i].have_rsp && ops[i].rsp_cycle <= cycle) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic expect_answer(amu_op op, amu_status_e status, int unsigned limit, string what);
+    wait_response(op, limit);
+    if (op.rsp.status != status)
+      tb_fail($sformatf(
+              "%s: %s answered %s, expected %s",
+              what,
+              op.describe(),
+              status_name(
+                  op.rsp.status
+              ),
+              status_name(
+                  status
+              )
+              ));
+  endtask
+
+  function int unsigned wake_within(int unsigned waiters);
+    return env.model.sync.wake_bound + waiters + 20;
+  endfunction
+
+  task automatic sync_error(amu_op op, amu_status_e expect_status, int unsigned bit_index);
+    reg_write(REG_ERR_STATUS, 32'h7F);
+    send(op);
+    wait_response(op);
+    if (op.rsp.status != expect_status)
+      tb_fail($sformatf(
+              "%s answered %s, expected %s",
+              op.describe(),
+              status_name(
+                  op.rsp.status
+              ),
+              status_name(
+                  expect_status
+              )
+              ));
+    op.exp_status = expect_status;
+    check_error_regs(op, bit_index);
+  endtask
+
+  // Barriers 0 to n-2 enabled with a few participants, the last one disabled.
+  task automatic sync_barriers(int unsigned n);
+    for (int b = 0; b < n; b++) begin
+      bar_setup(b, b != n - 1, urange(1, 6));
+      bar_set_gen(b, chance(30) ? 16'hFFFF - 16'(urange(0, 3)) : 16'($urandom()));
+    end
+  endtask
+
+  function amu_op random_sync_op(line_addr_t line, int unsigned barriers);
+    int unsigned kind = $urandom_range(99);
+    int unsigned b;
+    if (kind < 40) begin
+      amu_size_e size = chance(50) ? SIZE_8B : SIZE_4B;
+      addr_t addr = addr_of(
+          line, (size == SIZE_8B) ? 8 * $urandom_range(7) : 4 * $urandom_range(15)
+      );
+      return mk(OP_WAIT_ADDR, size, addr, rand64(), chance(50) ? guess(addr, size) : rand64());
+    end
+    b = chance(3) ? BARRIERS + $urandom_range(5000) : $urandom_range(barriers - 1);
+    if (kind < 75) return arrive(b);
+    return wait_bar(b, (b < BARRIERS && chance(60)) ? bar_generation(b) : 16'($urandom()));
+  endfunction
+
+  // Wakes every parked wait: one write to each waited word and a BAR_GEN
+  // write of the current generation to each waited barrier.
+  task automatic wake_parked();
+    addr_t words[bit [63:0]];
+    bit barriers[int];
+    foreach (env.model.outstanding[k]) begin
+      amu_op op = env.model.outstanding[k];
+      if (op.flit.opcode == OP_WAIT_ADDR) words[op.sync.key] = {op.flit.addr[ADDR_W-1:3], 3'd0};
+      else if (op.flit.opcode == OP_WAIT_BARRIER) barriers[op.sync.barrier] = 1'b1;
+    end
+    $display("INFO cycle %0d: waking %0d parked waits on %0d words and %0d barriers", env.cycle,
+             env.model.outstanding.num(), words.num(), barriers.num());
+    foreach (words[k]) send(mk(OP_OR, SIZE_8B, words[k], 64'd0));
+    foreach (barriers[b]) bar_set_gen(b, bar_generation(b));
+  endtask
+
+  function void sync_summary();
+    amu_sync_model s = env.model.sync;
+    int unsigned   completions = 0;
+    int unsigned   arrivals = 0;
+    foreach (s.bars[b]) begin
+      completions += s.bars[b].completions;
+      arrivals += s.bars[b].arrivals;
+    end
+    $display(
+        "INFO sync: %0d arrivals, %0d completions, %0d WOKEN, %0d NOT_PARKED, %0d wake obligations, worst wake %0d cycles, up to %0d barrier states, %0d window branches, %0d waits seen parked",
+        arrivals, completions, s.woken_count, s.not_parked_count, s.obliged_count, s.worst_wake,
+        s.hyp_max_seen, s.window_branches, sync_parks_seen);
+  endfunction
+
+  // BARRIER BASICS
+  task automatic test_barrier_basic();
+    int reset_ids[] = '{0, 1, 37, 63};
+    bit enable;
+    int unsigned participants;
+    int unsigned count;
+    bit [15:0] generation;
+    need_sync();
+    start();
+    env.sink.resize(32);
+
+    // every barrier resets disabled, one participant, generation 0
+    foreach (reset_ids[i]) bar_check(reset_ids[i], "barrier after reset");
+
+    // field widths and reserved bits
+    reg_write(REG_BAR_SELECT, 32'hFFFF_FFC5);
+    reg_expect(REG_BAR_SELECT, '1, 32'h05, "BAR_SELECT keeps 6 bits");
+    reg_write(REG_BAR_CONFIG, 32'hFFFF_02FF);
+    reg_expect(REG_BAR_CONFIG, '1, 32'h0000_0201, "BAR_CONFIG reserved bits");
+    reg_write(REG_BAR_GEN, 32'hFFFF_0010);
+    reg_expect(REG_BAR_GEN, '1, 32'h0000_0010, "BAR_GEN keeps 16 bits");
+    reg_write(REG_BAR_STATUS, 32'hFFFF_FFFF);
+    reg_expect(REG_BAR_STATUS, '1, 32'h0, "BAR_STATUS ignores writes");
+    bar_check(5, "barrier 5 set up");
+
+    // three participants, arrivals one at a time, three rounds
+    for (int i = 0; i < 9; i++) begin
+      amu_op op = arrive(5);
+      send(op);
+      wait_response(op);
+      bar_check(5, $sformatf("barrier 5 after arrival %0d", i));
+    end
+
+    // back to back from many sources
+    for (int i = 0; i < 31; i++) send(arrive(5));
+    wait_quiet();
+    bar_check(5, "barrier 5 after back-to-back arrivals");
+
+    // a setup re-arms: the count returns to 0 and the generation stays
+    for (int i = 0; i < 2; i++) send(arrive(5));
+    wait_quiet();
+    bar_setup(5, 1'b1, 3);
+    bar_check(5, "barrier 5 re-armed");
+    for (int i = 0; i < 3; i++) send(arrive(5));
+    wait_quiet();
+    bar_check(5, "barrier 5 after the re-armed round");
+
+    // one participant: every arrival completes
+    bar_setup(9, 1'b1, 1);
+    for (int i = 0; i < 20; i++) send(arrive(9));
+    wait_quiet();
+    bar_check(9, "barrier 9 with one participant");
+
+    // 256 participants: the count reaches 255 in the 9-bit field
+    bar_setup(12, 1'b1, 256);
+    for (int i = 0; i < 255; i++) send(arrive(12));
+    wait_quiet();
+    bar_check(12, "barrier 12 one arrival short of 256");
+    for (int i = 0; i < 266; i++) send(arrive(12));
+    wait_quiet();
+    bar_check(12, "barrier 12 after 521 arrivals");
+    void'(env.model.sync.barrier_state(12, enable, participants, count, generation));
+    if (generation != 16'd2 || count != 9)
+      tb_fail($sformatf(
+              "barrier 12: generation %0d count %0d after 521 arrivals of 256", generation, count));
+
+    // disabled and out-of-range barriers
+    reg_write(REG_ERR_IRQ_EN, 32'h0);
+    sync_error(arrive(20), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    sync_error(wait_bar(20, 16'd0), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    sync_error(arrive(64), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    sync_error(arrive(64 + 5), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    sync_error(arrive(32'h0001_0005), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    sync_error(mk(OP_BARRIER_ARRIVE, SIZE_8B, 48'hFFFF_FFFF_FFC5, rand64()), ST_ERR_BARRIER,
+               ERR_BIT_BARRIER);
+    sync_error(wait_bar(64 + 5, bar_generation(5)), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    sync_error(wait_bar(200, 16'd0), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    bar_check(5, "barrier 5 after errors to ids that alias it");
+
+    // the sticky bit raises the interrupt and keeps the first capture
+    begin
+      amu_op first = arrive(100);
+      amu_op second = arrive(21);
+      bit [31:0] capture;
+      bit err;
+      reg_write(REG_ERR_STATUS, 32'h7F);
+      reg_write(REG_ERR_IRQ_EN, 32'h1 << ERR_BIT_BARRIER);
+      send(first);
+      wait_response(first);
+      send(second);
+      wait_response(second);
+      wait_cycles(2);
+      if (!env.o_irq) tb_fail("irq_o low with ERR_STATUS.BARRIER set and enabled");
+      reg_expect(REG_ERR_STATUS, 32'h7F, 32'h1 << ERR_BIT_BARRIER,
+                 "ERR_STATUS after two ERR_BARRIER");
+      apb_read(REG_ERR_CAPTURE, capture, err);
+      if (capture != {1'b1, 7'd0, 4'(ST_ERR_BARRIER), 4'(OP_BARRIER_ARRIVE), first.flit.txn,
+                      first.flit.src})
+        tb_fail($sformatf("ERR_CAPTURE 0x%08h does not hold the first ERR_BARRIER", capture));
+      reg_write(REG_ERR_STATUS, 32'h1 << ERR_BIT_BARRIER);
+      wait_cycles(2);
+      if (env.o_irq) tb_fail("irq_o high after ERR_STATUS.BARRIER was cleared");
+      reg_expect(REG_ERR_CAPTURE, '1, 32'h0, "ERR_CAPTURE after ERR_STATUS cleared");
+      reg_write(REG_ERR_IRQ_EN, 32'h0);
+    end
+
+    // disabling: later ops get ERR_BARRIER, and the state is kept
+    bar_setup(5, 1'b0, 3);
+    sync_error(arrive(5), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    sync_error(wait_bar(5, bar_generation(5)), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    bar_check(5, "barrier 5 disabled");
+    bar_setup(5, 1'b1, 2);
+    for (int i = 0; i < 4; i++) send(arrive(5));
+    wait_quiet();
+    bar_check(5, "barrier 5 enabled again");
+    reg_write(REG_ERR_STATUS, 32'h7F);
+    sync_summary();
+    finish();
+  endtask
+
+  // GENERATION WRAP
+  task automatic test_barrier_generation_wrap();
+    amu_op w_old;
+    amu_op w_new;
+    amu_op w_next;
+    int unsigned parked;
+    int unsigned wraps = 0;
+    bit stop = 1'b0;
+    bit stopped = 1'b0;
+    amu_traffic t = new();
+    need_sync();
+    start();
+    env.sink.resize(32);
+
+    // a waiter of 0xFFFF parks, one of 0x0000 answers at once
+    bar_setup(7, 1'b1, 4);
+    bar_set_gen(7, 16'hFFFF);
+    w_old = wait_bar(7, 16'hFFFF);
+    send(w_old);
+    w_new = wait_bar(7, 16'h0000);
+    send(w_new);
+    expect_answer(w_new, ST_OK, 100, "WAIT_BARRIER of another generation");
+    note_parked('{w_old}, 60, parked);
+
+    // the completing arrival with late arrivals of generation 0 right behind
+    for (int i = 0; i < 7; i++) send(arrive(7));
+    if (parked != 0) expect_answer(w_old, ST_WOKEN, wake_within(1), "waiter of 0xFFFF");
+    wait_quiet();
+    bar_check(7, "barrier 7 after wrapping to 0");
+    w_next = wait_bar(7, 16'h0000);
+    send(w_next);
+    note_parked('{w_next}, 40, parked);
+    send(arrive(7));
+    if (parked != 0) expect_answer(w_next, ST_WOKEN, wake_within(1), "waiter of 0x0000");
+    wait_quiet();
+
+    // a BAR_GEN write of 0xFFFF while arrivals stream in
+    for (int round = 0; round < 6; round++) begin
+      int unsigned t0 = env.cycle + 4;
+      bar_setup(7, 1'b1, 1 + round);
+      bar_set_gen(7, 16'hFFFE);
+      t0 = env.cycle + 4;
+      for (int i = 0; i < 30; i++) begin
+        if (i % 5 == 4) send(wait_bar(7, 16'hFFFF), t0 + i);
+        else send(arrive(7), t0 + i);
+      end
+      wait_cycles(urange(8, 20));
+      reg_write(REG_BAR_GEN, 32'hFFFF);
+      wait_quiet();
+      bar_check(7, $sformatf("barrier 7 after the BAR_GEN race of round %0d", round));
+    end
+
+    // random streams from many sources on eight barriers near the wrap
+    for (int b = 0; b < 8; b++) begin
+      bar_setup(b, 1'b1, urange(1, 6));
+      bar_set_gen(b, 16'hFFFF - 16'(urange(0, 3)));
+    end
+    cfg.sources = 256;
+    fork
+      begin
+        while (!stop) begin
+          int unsigned b = $urandom_range(7);
+          wait_cycles(urange(100, 400));
+          if (stop) break;
+          if (chance(50)) bar_set_gen(b, 16'hFFFF - 16'(urange(0, 2)));
+          else bar_setup(b, 1'b1, urange(1, 6));
+        end
+        stopped = 1'b1;
+      end
+    join_none
+    for (int i = 0; i < knob("OPS", 4000); i++) begin
+      int unsigned b = $urandom_range(7);
+      int unsigned at = 0;
+      wait_queue_below(16);
+      if (chance(20)) begin
+        int unsigned last = env.cycle;
+        if (env.drv.queue.size() > 0) last = env.drv.queue[$].not_before;
+        if (last < env.cycle) last = env.cycle;
+        at = last + urange(1, 12);
+      end
+      if (chance(75)) send(arrive(b), at);
+      else send(wait_bar(b, chance(70) ? bar_generation(b) : bar_generation(b) - 1), at);
+    end
+    stop = 1'b1;
+    while (!stopped) @(env.tick);
+    wait_quiet(200000);
+    for (int b = 0; b < 8; b++) bar_check(b, $sformatf("barrier %0d after the random stream", b));
+    foreach (env.model.sync.bars[b]) wraps += env.model.sync.bars[b].wraps;
+    sync_summary();
+    $display("INFO %0d completions wrapped a generation from 0xFFFF", wraps);
+    if (wraps < 10) tb_fail($sformatf("only %0d wraps from 0xFFFF were seen", wraps));
+    finish();
+  endtask
+
+  // SETUP RACING ARRIVALS
+  // The APB access cycle is planned, and an arrival and a wait are placed
+  // at each offset from it. The model accepts either order only within 8
+  // cycles of the access.
+  task automatic test_barrier_setup_race();
+    string seen_config = "";
+    string seen_gen = "";
+    need_sync();
+    start();
+    env.sink.resize(16);
+    for (int offset = -12; offset <= 12; offset++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        int unsigned target;
+        bit [15:0] generation;
+        amu_op first;
+        amu_op second;
+        amu_op waiter;
+        amu_apb_xfer x;
+        bar_setup(3, 1'b1, 3);
+        send(arrive(3));
+        send(arrive(3));
+        wait_quiet();
+        generation = bar_generation(3);
+        target = env.cycle + 30;
+        first = arrive(3);
+        waiter = wait_bar(3, generation);
+        second = arrive(3);
+        send(first, target + offset);
+        send(waiter, target + offset + 1);
+        send(second, target + offset + 2);
+        wait_cycles(target - 1 - env.cycle);
+        if (kind == 0) x = env.apb.push(1'b1, REG_BAR_CONFIG, 32'h0000_0101);
+        else x = env.apb.push(1'b1, REG_BAR_GEN, 32'(generation + 16'h0100));
+        while (!x.done) @(env.tick);
+        if (x.end_cycle != target || first.arrival != target + offset)
+          tb_fail($sformatf(
+                  "stimulus slipped: APB access in cycle %0d for %0d, arrival in %0d for %0d",
+                  x.end_cycle,
+                  target,
+                  first.arrival,
+                  target + offset
+                  ));
+        wait_quiet();
+        // the first arrival completes only if it came before a BAR_CONFIG write
+        if (kind == 0) seen_config = {seen_config, first.rsp.data[32] ? "B" : "A"};
+        else seen_gen = {seen_gen, (first.rsp.data[15:0] == generation) ? "B" : "A"};
+        bar_check(3, $sformatf("barrier 3 after a race at offset %0d", offset));
+      end
+    end
+    $display("INFO arrival order against BAR_CONFIG at offsets -12 to 12 (B before, A after): %s",
+             seen_config);
+    $display("INFO arrival order against BAR_GEN at offsets -12 to 12 (B before, A after): %s",
+             seen_gen);
+    sync_summary();
+    finish();
+  endtask
+
+  // ARRIVAL RATE
+  task automatic test_barrier_arrival_rate();
+    int unsigned n = knob("OPS", 1024);
+    amu_op ops[$];
+    int unsigned t_first;
+    int unsigned first_rsp = 32'hFFFF_FFFF;
+    int unsigned last_rsp = 0;
+    real rate;
+    need_sync();
+    start();
+    env.sink.resize(64);
+    bar_setup(4, 1'b1, 16);
+    wait_cycles(20);
+    t_first = env.cycle + 1;
+    for (int i = 0; i < n; i++) begin
+      amu_op op = arrive(4);
+      ops.push_back(op);
+      send(op, t_first);
+    end
+    wait_quiet();
+    foreach (ops[i]) begin
+      if (ops[i].rsp_cycle < first_rsp) first_rsp = ops[i].rsp_cycle;
+      if (ops[i].rsp_cycle > last_rsp) last_rsp = ops[i].rsp_cycle;
+    end
+    rate = real'(n) / real'(last_rsp - first_rsp + 1);
+    $display(
+        "INFO %0d arrivals sent from cycle %0d to %0d, answered from %0d to %0d, %0d cycles without a request credit",
+        n, ops[0].arrival, ops[n-1].arrival, first_rsp, last_rsp, env.drv.credit_stall_cycles);
+    tb_measure("barrier_arrivals_per_cycle", $sformatf("%0.3f", rate));
+    bar_check(4, "barrier 4 after the stream");
+    finish();
+    if (rate < 0.99) tb_fail($sformatf("%0.3f barrier arrivals per cycle, target 1", rate));
+  endtask
+
+  // WAIT_ADDR
+  task automatic test_wait_addr();
+    line_addr_t line;
+    amu_op w;
+    amu_op x;
+    int unsigned parked;
+    int unsigned keys = env.model.sync.key_limit();
+    int unsigned quota = env.model.sync.park_quota();
+    need_sync();
+    start();
+    env.sink.resize(16);
+    line = fresh_line();
+    x = mk(OP_OR, SIZE_8B, addr_of(line, 0), 64'd0);
+    send(x);
+    wait_response(x);
+
+    // wait, then a write to its word
+    w = park_word(addr_of(line, 8), SIZE_8B);
+    send(w);
+    note_parked('{w}, 100, parked);
+    send(mk(OP_ADD, SIZE_8B, addr_of(line, 8), 64'd1));
+    expect_answer(w, ST_WOKEN, wake_within(1), "wait then write");
+
+    // a write, then a wait that compares with the value before it
+    begin
+      bit [63:0] old_value = word_now(addr_of(line, 16), SIZE_8B);
+      send(mk(OP_ADD, SIZE_8B, addr_of(line, 16), 64'd5));
+      w = wait_word(addr_of(line, 16), SIZE_8B, old_value);
+      send(w);
+      expect_answer(w, ST_OK, 100, "write then wait");
+    end
+
+    // the write and the wait back to back, both orders, gaps 0 to 3, on
+    // the waited half and on the other half of the 8-byte word
+    for (int order = 0; order < 2; order++) begin
+      for (int gap = 0; gap < 4; gap++) begin
+        for (int half = 0; half < 2; half++) begin
+          addr_t wait_addr = addr_of(line, 24 + 4 * (gap % 2));
+          addr_t write_addr = half ? (wait_addr ^ 48'd4) : wait_addr;
+          int unsigned t0;
+          wait_quiet();
+          w = park_word(wait_addr, SIZE_4B);
+          x = mk(OP_SWAP, chance(50) ? SIZE_4B : SIZE_8B, write_addr, rand64());
+          if (x.flit.size == SIZE_8B) x.flit.addr = {write_addr[ADDR_W-1:3], 3'd0};
+          t0 = env.cycle + 3;
+          if (order == 0) begin
+            send(w, t0);
+            send(x, t0 + gap);
+          end else begin
+            send(x, t0);
+            send(w, t0 + gap);
+          end
+          wait_response(x);
+          // a write ahead of the wait to the other half leaves it parked
+          wait_cycles(20);
+          if (order == 1 && !w.have_rsp)
+            send(mk(OP_ADD, SIZE_8B, {wait_addr[ADDR_W-1:3], 3'd0}, 0));
+          wait_response(w, wake_within(1));
+        end
+      end
+    end
+
+    // a wake and new waits on the same key
+    begin
+      amu_op w2;
+      amu_op w3;
+      bit [63:0] next_value;
+      addr_t a = addr_of(line, 40);
+      wait_quiet();
+      w = park_word(a, SIZE_8B);
+      send(w);
+      note_parked('{w}, 50, parked);
+      next_value = word_now(a, SIZE_8B) + 64'd7;
+      x = mk(OP_SWAP, SIZE_8B, a, next_value);
+      send(x, env.cycle + 2);
+      w2 = wait_word(a, SIZE_8B, next_value);
+      w3 = wait_word(a, SIZE_8B, next_value);
+      send(w2, env.cycle + 3);
+      send(w3, env.cycle + 5);
+      if (parked != 0) expect_answer(w, ST_WOKEN, wake_within(3), "wake with new waits on the key");
+      wait_cycles(60);
+      $display("INFO new waits on a key being woken: %s and %s", w2.have_rsp ? status_name(
+               w2.rsp.status) : "parked", w3.have_rsp ? status_name(w3.rsp.status) : "parked");
+      send(mk(OP_ADD, SIZE_8B, a, 64'd1));
+      wait_response(w2, wake_within(2));
+      wait_response(w3, wake_within(2));
+    end
+
+    // a waited line lost to a snoop
+    begin
+      line_addr_t lost = fresh_line();
+      amu_srsp_kind_e kind;
+      int unsigned at;
+      need_snoop_credits();
+      x = mk(OP_OR, SIZE_8B, addr_of(lost, 0), 64'd0);
+      send(x);
+      wait_response(x);
+      wait_held(lost);
+      w = park_word(addr_of(lost, 24), SIZE_8B);
+      send(w);
+      note_parked('{w}, 50, parked);
+      at = env.cycle + 2;
+      snoop_and_wait(lost, at, SNP_HELD, kind);
+      if (parked != 0) begin
+        int unsigned answer = env.home.snp_answer_cycle[lost];
+        expect_answer(w, ST_WOKEN, wake_within(1), "wait on a line lost to a snoop");
+        $display("INFO wait woken %0d cycles after the snoop answer", w.rsp_cycle - answer);
+      end
+      // the line comes back for a new wait
+      w = park_word(addr_of(lost, 24), SIZE_8B);
+      send(w);
+      note_parked('{w}, 100, parked);
+      send(mk(OP_XOR, SIZE_8B, addr_of(lost, 24), 64'h1));
+      wait_response(w, wake_within(1));
+    end
+
+    // every key in use: a wait on a new key is not parked, one on a used key parks
+    begin
+      amu_op ws[$];
+      line_addr_t base = fresh_block(keys / 8 + 2);
+      amu_op extra;
+      amu_op same;
+      wait_quiet();
+      for (int k = 0; k < keys + 8; k += 8)
+      send(mk(OP_OR, SIZE_8B, addr_of(base + k / 8, 0), 64'd0));
+      wait_quiet();
+      for (int k = 0; k < keys; k++) begin
+        amu_op op = park_word(addr_of(base + k / 8, 8 * (k % 8)), chance(50) ? SIZE_8B : SIZE_4B);
+        ws.push_back(op);
+        send(op);
+      end
+      note_parked(ws, 60, parked);
+      extra = park_word(addr_of(base + keys / 8 + 1, 8), SIZE_8B);
+      send(extra);
+      wait_response(extra);
+      if (parked == keys && parked_through(
+              ws, extra.rsp_cycle
+          ) && extra.rsp.status != ST_NOT_PARKED)
+        tb_fail($sformatf(
+                "wait on a new key answered %s with all %0d keys in use, expected NOT_PARKED",
+                status_name(
+                    extra.rsp.status
+                ),
+                keys
+                ));
+      wait_cycles(12);
+      same = park_word(addr_of(base, 0), SIZE_8B);
+      send(same);
+      ws.push_back(same);
+      note_parked('{same}, 40, parked);
+      for (int k = 0; k < keys; k += 8) send(mk(OP_OR, SIZE_8B, addr_of(base + k / 8, 0), 64'd0));
+      for (int k = 0; k < keys; k++)
+      if (k % 8 != 0) send(mk(OP_AND, SIZE_8B, addr_of(base + k / 8, 8 * (k % 8)), '1));
+      foreach (ws[i]) wait_response(ws[i], wake_within(keys + 1));
+      wait_quiet();
+    end
+
+    // the park quota: the next wait is not parked
+    begin
+      amu_op ws[$];
+      line_addr_t quota_line = fresh_line();
+      amu_op extra;
+      int unsigned words = (keys < 8) ? keys : 8;
+      x = mk(OP_OR, SIZE_8B, addr_of(quota_line, 0), 64'd0);
+      send(x);
+      wait_response(x);
+      for (int i = 0; i < quota; i++) begin
+        amu_op op = park_word(addr_of(quota_line, 8 * (i % words)), SIZE_8B);
+        ws.push_back(op);
+        send(op);
+      end
+      note_parked(ws, 100, parked);
+      extra = park_word(addr_of(quota_line, 0), SIZE_8B);
+      send(extra);
+      wait_response(extra);
+      if (parked == quota && parked_through(
+              ws, extra.rsp_cycle
+          ) && extra.rsp.status != ST_NOT_PARKED)
+        tb_fail($sformatf(
+                "wait answered %s with %0d waits parked, expected NOT_PARKED",
+                status_name(
+                    extra.rsp.status
+                ),
+                quota
+                ));
+      $display("INFO %0d of %0d quota waits stayed parked, the next one answered %s", parked,
+               quota, status_name(extra.rsp.status));
+      for (int i = 0; i < words; i++) send(mk(OP_ADD, SIZE_8B, addr_of(quota_line, 8 * i), 64'd0));
+      foreach (ws[i]) wait_response(ws[i], wake_within(quota));
+    end
+
+    // waiters answered under response back-pressure
+    begin
+      amu_op ws[$];
+      int unsigned n = (quota < 24) ? quota : 24;
+      addr_t a = addr_of(line, 56);
+      wait_quiet();
+      for (int i = 0; i < n; i++) begin
+        amu_op op = park_word(a, chance(50) ? SIZE_8B : SIZE_4B);
+        ws.push_back(op);
+        send(op);
+      end
+      note_parked(ws, 60, parked);
+      env.sink.set_backpressure(20, 60, 100, 400);
+      send(mk(OP_SWAP, SIZE_4B, a + 4, rand64()));
+      wait_quiet(20000);
+      env.sink.set_backpressure(100, 0, 0, 0);
+      $display("INFO %0d waiters answered under back-pressure, sink held credits for %0d cycles",
+               n, env.sink.stall_cycles);
+    end
+    sync_summary();
+    if (sync_parks_seen == 0) tb_fail("no wait stayed parked, so no wake was tested");
+    tb_measure("wait_addr_worst_wake_cycles", $sformatf("%0d", env.model.sync.worst_wake));
+    finish();
+  endtask
+
+  // WAIT_BARRIER
+  task automatic test_wait_barrier();
+    amu_op w;
+    amu_op ws[$];
+    int unsigned parked;
+    bit [15:0] generation;
+    need_sync();
+    start();
+    env.sink.resize(16);
+
+    // parks until the barrier completes
+    bar_setup(6, 1'b1, 3);
+    w = wait_bar(6, bar_generation(6));
+    send(w);
+    note_parked('{w}, 50, parked);
+    send(arrive(6));
+    send(arrive(6));
+    wait_cycles(40);
+    if (parked != 0 && w.have_rsp)
+      $display("INFO wait answered %s before the barrier completed", status_name(w.rsp.status));
+    send(arrive(6));
+    if (parked != 0 && !w.have_rsp)
+      expect_answer(w, ST_WOKEN, wake_within(1), "WAIT_BARRIER at completion");
+    wait_quiet();
+
+    // a past generation answers at once with the current one
+    w = wait_bar(6, bar_generation(6) - 1);
+    send(w);
+    expect_answer(w, ST_OK, 100, "WAIT_BARRIER of a past generation");
+
+    // a BAR_CONFIG write of the same value wakes
+    w = wait_bar(6, bar_generation(6));
+    send(w);
+    note_parked('{w}, 50, parked);
+    bar_setup(6, 1'b1, 3);
+    if (parked != 0) expect_answer(w, ST_WOKEN, wake_within(1), "WAIT_BARRIER at BAR_CONFIG");
+
+    // BAR_GEN writes wake, with the same value and with a new one
+    for (int i = 0; i < 2; i++) begin
+      generation = bar_generation(6);
+      w = wait_bar(6, generation);
+      send(w);
+      note_parked('{w}, 50, parked);
+      bar_set_gen(6, i ? generation + 16'h0123 : generation);
+      if (parked != 0) expect_answer(w, ST_WOKEN, wake_within(1), "WAIT_BARRIER at BAR_GEN");
+    end
+    w = wait_bar(6, generation);
+    send(w);
+    expect_answer(w, ST_OK, 100, "WAIT_BARRIER of the generation before a BAR_GEN write");
+
+    // disabling wakes, and later ops get ERR_BARRIER
+    w = wait_bar(6, bar_generation(6));
+    send(w);
+    note_parked('{w}, 50, parked);
+    bar_setup(6, 1'b0, 3);
+    if (parked != 0) expect_answer(w, ST_WOKEN, wake_within(1), "WAIT_BARRIER at disable");
+    sync_error(wait_bar(6, bar_generation(6)), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    sync_error(arrive(6), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    reg_write(REG_ERR_STATUS, 32'h7F);
+
+    // eight waiters on each of four barriers, one completion each
+    for (int b = 10; b < 14; b++) bar_setup(b, 1'b1, 2);
+    for (int b = 10; b < 14; b++) begin
+      for (int i = 0; i < 8; i++) begin
+        amu_op op = wait_bar(b, bar_generation(b));
+        ws.push_back(op);
+        send(op);
+      end
+    end
+    note_parked(ws, 60, parked);
+    for (int b = 10; b < 14; b++) begin
+      send(arrive(b));
+      send(arrive(b));
+    end
+    foreach (ws[i]) wait_response(ws[i], wake_within(32));
+    foreach (ws[i])
+      if (ws[i].rsp.status != ST_WOKEN)
+        tb_fail($sformatf(
+                "%s answered %s at completion", ws[i].describe(), status_name(ws[i].rsp.status)));
+
+    // barrier keys count against the key table with address keys
+    begin
+      int unsigned keys = env.model.sync.key_limit();
+      amu_op extra;
+      ws.delete();
+      for (int b = 0; b < keys; b++) begin
+        amu_op op;
+        bar_setup(20 + b, 1'b1, 2);
+        op = wait_bar(20 + b, bar_generation(20 + b));
+        ws.push_back(op);
+        send(op);
+      end
+      note_parked(ws, 60, parked);
+      extra = park_word(addr_of(fresh_line(), 0), SIZE_8B);
+      send(extra);
+      wait_response(extra);
+      if (parked == keys && parked_through(
+              ws, extra.rsp_cycle
+          ) && extra.rsp.status != ST_NOT_PARKED)
+        tb_fail($sformatf(
+                "WAIT_ADDR answered %s with %0d barrier keys in use, expected NOT_PARKED",
+                status_name(
+                    extra.rsp.status
+                ),
+                keys
+                ));
+      for (int b = 0; b < keys; b++) begin
+        send(arrive(20 + b));
+        send(arrive(20 + b));
+      end
+      foreach (ws[i]) wait_response(ws[i], wake_within(keys));
+    end
+    sync_summary();
+    if (sync_parks_seen == 0) tb_fail("no wait stayed parked, so no wake was tested");
+    finish();
+  endtask
+
+  // DRAIN WITH PARKED WAITS
+  task automatic test_wait_drain();
+    amu_op ws[$];
+    amu_op late[$];
+    line_addr_t line = fresh_line();
+    amu_apb_xfer x;
+    int unsigned parked;
+    int unsigned drain_at;
+    bit [31:0] status;
+    bit err;
+    bit held[line_addr_t];
+    need_sync();
+    start();
+    bar_setup(8, 1'b1, 2);
+    send(mk(OP_OR, SIZE_8B, addr_of(line, 0), 64'd0));
+    wait_quiet();
+    for (int i = 0; i < 4; i++) begin
+      amu_op a = park_word(addr_of(line, 8 * i), SIZE_8B);
+      amu_op b = wait_bar(8, bar_generation(8));
+      ws.push_back(a);
+      ws.push_back(b);
+      send(a);
+      send(b);
+    end
+    note_parked(ws, 100, parked);
+
+    x = env.apb.push(1'b1, REG_CTRL, 32'h3);
+    while (!x.done) @(env.tick);
+    drain_at = x.end_cycle;
+    // waits that would park, close to the drain start and 8 or more cycles after it
+    for (int i = 0; i < 6; i++) begin
+      amu_op op = (i % 2) ? wait_bar(8, bar_generation(8)) : park_word(addr_of(line, 40), SIZE_8B);
+      late.push_back(op);
+      send(op, drain_at + 2 + 4 * i);
+    end
+    foreach (ws[i]) begin
+      wait_response(ws[i], wake_within(8));
+      if (ws[i].rsp.status != ST_WOKEN)
+        tb_fail($sformatf(
+                "%s parked before the drain answered %s",
+                ws[i].describe(),
+                status_name(
+                    ws[i].rsp.status
+                )
+                ));
+    end
+    foreach (late[i]) begin
+      wait_response(late[i], 2000);
+      $display("INFO wait valid %0d cycles after the drain start answered %s",
+               late[i].arrival - drain_at, status_name(late[i].rsp.status));
+      if (late[i].arrival >= drain_at + 8 && late[i].rsp.status != ST_NOT_PARKED)
+        tb_fail($sformatf(
+                "%s would park during the drain and answered %s, expected NOT_PARKED",
+                late[i].describe(),
+                status_name(
+                    late[i].rsp.status
+                )
+                ));
+    end
+    env.drv.return_credits = 1'b1;
+    do begin
+      wait_cycles(20);
+      apb_read(REG_STATUS, status, err);
+      if (env.cycle > drain_at + 20000)
+        tb_fail("STATUS.DRAIN_DONE not set 20000 cycles after the drain started");
+    end while (!status[0]);
+    wait_cycles(10);
+    env.home.held_lines(held);
+    env.model.final_check(held);
+    env.drv.return_credits = 1'b0;
+    unit_reset(4);
+    bar_check(8, "barrier 8 after the reset that ends the drain");
+    sync_summary();
+    finish();
+  endtask
+
+  // RANDOM SYNC STREAM
+  task automatic test_sync_random();
+    amu_traffic t = new();
+    bit stop = 1'b0;
+    bit stopped = 1'b0;
+    bit snoops = knob("SNOOPS", 1) != 0;
+    amu_sync_model s = env.model.sync;
+    int unsigned completions = 0;
+    need_sync();
+    start();
+    if (snoops) begin
+      cfg.snoop_permille = knob("SNOOP_PERMILLE", 15);
+      cfg.snoop_free_percent = 5;
+      cfg.snoop_wb_percent = 5;
+      cfg.snoop_idle_percent = 40;
+      cfg.snoop_on_ack_permille = 20;
+      env.home.unused_base = fresh_block(4096);
+      env.home.unused_valid = 1'b1;
+    end
+    cfg.grant_latency_min = 5;
+    cfg.grant_latency_max = 100;
+    cfg.wback_latency_min = 5;
+    cfg.wback_latency_max = 100;
+    cfg.retry_percent = knob("RETRY_PERCENT", 2);
+    cfg.grant_error_percent = knob("GRANT_ERROR_PERCENT", 0);
+    cfg.home_entry_hold_max = 6;
+    env.sink.set_backpressure(80, 4, 50, 400);
+    t.ops = knob("OPS", 8000);
+    t.barriers = 8;
+    t.sync_percent = knob("SYNC_PERCENT", 35);
+    t.base = fresh_block(cfg.lines * 2);
+    t.pool = cfg.lines / 2 + $urandom_range(cfg.lines);
+    t.hot = 2 + $urandom_range(6);
+    t.hot_percent = 30 + $urandom_range(40);
+    t.sources = 256;
+    t.gap_percent = $urandom_range(30);
+    t.gap_max = 30;
+    cfg.sources = 256;
+    sync_barriers(t.barriers);
+    fork
+      begin
+        while (!stop) begin
+          int unsigned b = $urandom_range(t.barriers - 1);
+          wait_cycles(urange(150, 700));
+          if (stop) break;
+          case ($urandom_range(
+              3
+          ))
+            0: bar_set_gen(b, bar_generation(b) + 16'(urange(0, 2)));
+            1: bar_set_gen(b, 16'hFFFF);
+            default: bar_setup(b, chance(90), urange(1, 6));
+          endcase
+        end
+        stopped = 1'b1;
+      end
+    join_none
+    traffic(t);
+    stop = 1'b1;
+    while (!stopped) @(env.tick);
+    wait_quiet(400000);
+    env.sink.set_backpressure(100, 0, 0, 0);
+    cfg.retry_percent = 0;
+    cfg.snoop_permille = 0;
+    cfg.snoop_on_ack_permille = 0;
+    if (snoops) snoop_summary();
+    sync_summary();
+    foreach (s.bars[b]) completions += s.bars[b].completions;
+    if (s.woken_count == 0 || s.obliged_count == 0 || completions == 0)
+      tb_fail($sformatf(
+              "the stream did not exercise the engine: %0d WOKEN, %0d wake obligations, %0d completions",
+              s.woken_count,
+              s.obliged_count,
+              completions
+              ));
+    finish();
+  endtask
+
+  // BUILDS WITHOUT THE SYNC ENGINE
+  task automatic test_sync_absent();
+    bit [11:0] bar_regs[] = '{REG_BAR_SELECT, REG_BAR_CONFIG, REG_BAR_GEN, REG_BAR_STATUS};
+    line_addr_t line;
+    bit [31:0] data;
+    bit err;
+    if (cfg.sync_en) tb_fail("this test needs a build without the sync engine (SYNC_EN = 0)");
+    start();
+    line = fresh_line();
+    reg_expect(REG_FEATURE, 32'h2, 32'h0, "FEATURE.SYNC without the sync engine");
+
+    // the barrier registers read 0 and ignore writes, without PSLVERR
+    foreach (bar_regs[i]) begin
+      bit [11:0] addr = bar_regs[i];
+      apb_write(addr, 32'hFFFF_FFFF, err);
+      if (err) tb_fail($sformatf("PSLVERR on write of barrier register 0x%03h", addr));
+      apb_read(addr, data, err);
+      if (err || data != 0)
+        tb_fail($sformatf("barrier register 0x%03h: PSLVERR %0d data 0x%08h", addr, err, data));
+    end
+
+    // every sync opcode is unsupported, ahead of size and alignment
+    reg_write(REG_ERR_IRQ_EN, 32'h0);
+    for (int size = 0; size < 4; size++) begin
+      one_error(mk(OP_BARRIER_ARRIVE, amu_size_e'(size), 48'(size), rand64()), ST_ERR_UNSUPPORTED,
+                ERR_BIT_UNSUPPORTED);
+      one_error(mk(OP_BARRIER_ARRIVE, amu_size_e'(size), 48'd64 + 48'(size), rand64()),
+                ST_ERR_UNSUPPORTED, ERR_BIT_UNSUPPORTED);
+      one_error(mk(OP_WAIT_ADDR, amu_size_e'(size), addr_of(line, 8 * size), rand64(), rand64()),
+                ST_ERR_UNSUPPORTED, ERR_BIT_UNSUPPORTED);
+      one_error(mk(OP_WAIT_ADDR, amu_size_e'(size), addr_of(line, 8 * size + 1), rand64()),
+                ST_ERR_UNSUPPORTED, ERR_BIT_UNSUPPORTED);
+      one_error(mk(OP_WAIT_BARRIER, amu_size_e'(size), 48'(size), rand64(), rand64()),
+                ST_ERR_UNSUPPORTED, ERR_BIT_UNSUPPORTED);
+      one_error(mk(OP_WAIT_BARRIER, amu_size_e'(size), 48'hFFFF, rand64()), ST_ERR_UNSUPPORTED,
+                ERR_BIT_UNSUPPORTED);
+    end
+    reg_write(REG_ERR_STATUS, 32'h7F);
+
+    // mixed with line ops, they change nothing
+    for (int i = 0; i < 400; i++) begin
+      if (chance(40)) begin
+        case ($urandom_range(
+            2
+        ))
+          0: send(mk(OP_BARRIER_ARRIVE, SIZE_8B, 48'($urandom_range(70)), rand64()));
+          1:
+          send(mk(
+               OP_WAIT_ADDR,
+               SIZE_8B,
+               addr_of(
+                   line, 8 * $urandom_range(7)
+               ),
+               rand64(),
+               guess(
+                   addr_of(line, 0), SIZE_8B)
+               ));
+          default: send(mk(OP_WAIT_BARRIER, SIZE_8B, 48'($urandom_range(63)), rand64(), 64'd0));
+        endcase
+      end else send(random_op(line, 60));
+    end
+    wait_quiet();
+    foreach (bar_regs[i])
+      reg_expect(bar_regs[i], '1, 32'h0, "barrier register after sync ops without the sync engine");
+    finish();
+  endtask
