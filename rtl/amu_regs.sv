@@ -27,7 +27,14 @@ module amu_regs
     output backoff_t                      retry_backoff_o,
     output logic                          drain_o,
     output logic                          idle_gate_en_o,
-    output logic                          irq_o
+    output logic                          irq_o,
+
+    // BARRIERS
+    output amu_bar_setup_t                  bar_setup_o,
+    output barrier_id_t                     bar_select_o,
+    input  logic           [APB_DATA_W-1:0] bar_config_i,
+    input  logic           [APB_DATA_W-1:0] bar_gen_i,
+    input  logic           [APB_DATA_W-1:0] bar_status_i
 );
 
   `include "amu_assert.svh"
@@ -57,6 +64,7 @@ module amu_regs
   logic                          irq_q;
   logic         [APB_DATA_W-1:0] rdata_q;
   logic                          slverr_q;
+  barrier_id_t                   bar_select_q;
 
   // ACCESS DECODE
   // A transfer completes in its first access cycle once the reset has released.
@@ -80,8 +88,11 @@ module amu_regs
       REG_ERR_STATUS: rdata = APB_DATA_W'(err_status_q);
       REG_ERR_IRQ_EN: rdata = APB_DATA_W'(err_irq_en_q);
       REG_ERR_CAPTURE: rdata = capture_q;
-      // Barrier registers read as zero until the synchronization engine is built.
-      REG_BAR_SELECT, REG_BAR_CONFIG, REG_BAR_GEN, REG_BAR_STATUS: rdata = '0;
+      // Barrier registers read as zero when the synchronization engine is not built.
+      REG_BAR_SELECT: rdata = SYNC_EN ? APB_DATA_W'(bar_select_q) : '0;
+      REG_BAR_CONFIG: rdata = SYNC_EN ? bar_config_i : '0;
+      REG_BAR_GEN: rdata = SYNC_EN ? bar_gen_i : '0;
+      REG_BAR_STATUS: rdata = SYNC_EN ? bar_status_i : '0;
       default: mapped = 1'b0;
     endcase
   end
@@ -130,6 +141,27 @@ module amu_regs
   assign retry_backoff_o = (backoff_q == '0) ? backoff_t'(1) : backoff_q;
   assign drain_o = drain_q;
   assign idle_gate_en_o = idle_gate_en_q;
+
+  // BARRIER SETUP
+  // A write of BAR_CONFIG or BAR_GEN goes to the barrier unit in its access
+  // cycle, which orders it against the barrier ops on the request port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bar_select_q <= '0;
+    end else if (SYNC_EN && write && (apb_paddr_i == REG_BAR_SELECT)) begin
+      bar_select_q <= apb_pwdata_i[BARRIER_ID_W-1:0];
+    end
+  end
+
+  always_comb begin
+    bar_setup_o         = '0;
+    bar_setup_o.valid   = SYNC_EN && write && (apb_paddr_i inside {REG_BAR_CONFIG, REG_BAR_GEN});
+    bar_setup_o.kind    = (apb_paddr_i == REG_BAR_GEN) ? BAR_SETUP_GEN : BAR_SETUP_CONFIG;
+    bar_setup_o.barrier = bar_select_q;
+    bar_setup_o.data    = apb_pwdata_i;
+  end
+
+  assign bar_select_o = bar_select_q;
 
   // ERROR STATUS
   err_bits_t err_set;
@@ -215,6 +247,11 @@ module amu_regs
   `AMU_ASSERT(CaptureHasStatus, capture_q.valid |-> (err_status_q != '0))
   `AMU_ASSERT(IrqFollowsStatus, irq_o == |(err_status_q & err_irq_en_q))
   `AMU_ASSERT(DrainSticky, drain_o |=> drain_o)
+  `AMU_ASSERT(SetupInWriteAccess, bar_setup_o.valid |-> apb_psel_i && apb_penable_i && apb_pwrite_i)
+  if (!SYNC_EN) begin : g_no_sync
+    `AMU_ASSERT(NoSetupWithoutSync, !bar_setup_o.valid)
+    `AMU_ASSERT(NoSelectWithoutSync, bar_select_o == '0)
+  end
   `AMU_ASSERT_KNOWN(IrqKnown, irq_o)
   `AMU_ASSERT_KNOWN(PreadyKnown, apb_pready_o)
 
