@@ -1,5 +1,6 @@
   // SYNC HELPERS
   int unsigned sync_parks_seen;  // waits seen parked for a while
+  int unsigned wait_addr_percent = 40;  // of the sync ops in random traffic
 
   task automatic need_sync();
     if (!cfg.sync_en) tb_fail("the sync engine is not built in this build (SYNC_EN = 0)");
@@ -148,7 +149,7 @@
   function amu_op random_sync_op(line_addr_t line, int unsigned barriers);
     int unsigned kind = $urandom_range(99);
     int unsigned b;
-    if (kind < 40) begin
+    if (kind < wait_addr_percent) begin
       amu_size_e size = chance(50) ? SIZE_8B : SIZE_4B;
       addr_t addr = addr_of(
           line, (size == SIZE_8B) ? 8 * $urandom_range(7) : 4 * $urandom_range(15)
@@ -934,6 +935,7 @@
     t.ops = knob("OPS", 8000);
     t.barriers = 8;
     t.sync_percent = knob("SYNC_PERCENT", 35);
+    wait_addr_percent = knob("WAIT_ADDR_PERCENT", 40);
     t.base = fresh_block(cfg.lines * 2);
     t.pool = cfg.lines / 2 + $urandom_range(cfg.lines);
     t.hot = 2 + $urandom_range(6);
