@@ -542,6 +542,24 @@ class amu_sync_model;
     return bar.hyps.size() == 1 && bar.pending.size() == 0 && bar.hyps[0].next == bar.setups.size();
   endfunction
 
+  // Register reads keep the states that show the values read. Returns 0
+  // when none does.
+  function bit observe(int b, bit enable, int unsigned participants, int unsigned count,
+                       bit [15:0] generation);
+    amu_bar_rec bar = bars[b];
+    amu_bar_hyp keep[$];
+    settle_setups(b);
+    foreach (bar.hyps[i]) begin
+      amu_bar_hyp h = bar.hyps[i];
+      if (h.next == bar.setups.size() && h.enable == enable && h.participants == participants &&
+          h.count == count && h.generation == generation)
+        keep.push_back(h);
+    end
+    if (keep.size() == 0) return 1'b0;
+    bar.hyps = keep;
+    return 1'b1;
+  endfunction
+
   // APB WRITES SEEN AT THE PORT
   function void poll_apb();
     if (apb == null) return;

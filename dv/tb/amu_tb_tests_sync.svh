@@ -21,23 +21,38 @@
     return env.model.sync.bars[b].hyps[0].generation;
   endfunction
 
-  // Reads the barrier registers once the model has one state for the barrier.
+  // Reads the barrier registers with nothing in flight to the barrier. The
+  // values must be those of a state the model allows, and they settle which.
   task automatic bar_check(int b, string what);
-    bit enable;
-    int unsigned participants;
-    int unsigned count;
-    bit [15:0] generation;
+    bit [31:0] config_value;
+    bit [31:0] generation;
+    bit [31:0] count;
+    bit err;
     wait_cycles(10);
-    if (!env.model.sync.barrier_state(b, enable, participants, count, generation)) begin
-      env.model.sync.dump_barrier(b);
-      tb_fail($sformatf("%s: barrier %0d has more than one possible state", what, b));
-    end
+    if (env.model.sync.bars[b].pending.size() != 0)
+      tb_fail($sformatf("%s: barrier %0d read with ops in flight", what, b));
     reg_write(REG_BAR_SELECT, 32'(b));
     reg_expect(REG_BAR_SELECT, '1, 32'(b), {what, ": BAR_SELECT"});
-    reg_expect(REG_BAR_CONFIG, '1, {16'd0, 8'(participants - 1), 7'd0, enable}, {
-               what, ": BAR_CONFIG"});
-    reg_expect(REG_BAR_GEN, '1, {16'd0, generation}, {what, ": BAR_GEN"});
-    reg_expect(REG_BAR_STATUS, '1, 32'(count), {what, ": BAR_STATUS"});
+    apb_read(REG_BAR_CONFIG, config_value, err);
+    if (err) tb_fail({what, ": PSLVERR on BAR_CONFIG"});
+    apb_read(REG_BAR_GEN, generation, err);
+    if (err) tb_fail({what, ": PSLVERR on BAR_GEN"});
+    apb_read(REG_BAR_STATUS, count, err);
+    if (err) tb_fail({what, ": PSLVERR on BAR_STATUS"});
+    if (config_value[31:16] != 0 || config_value[7:1] != 0 || generation[31:16] != 0 ||
+        count[31:9] != 0 || !env.model.sync.observe(
+            b, config_value[0], int'(config_value[15:8]) + 1, count[8:0], generation[15:0]
+        )) begin
+      env.model.sync.dump_barrier(b);
+      tb_fail($sformatf(
+              "%s: barrier %0d reads BAR_CONFIG 0x%08h BAR_GEN 0x%08h BAR_STATUS 0x%08h, a state no order gives",
+              what,
+              b,
+              config_value,
+              generation,
+              count
+              ));
+    end
   endtask
 
   function amu_op arrive(int unsigned b, int src = -1);
@@ -439,6 +454,7 @@
         if (kind == 0) x = env.apb.push(1'b1, REG_BAR_CONFIG, 32'h0000_0101);
         else x = env.apb.push(1'b1, REG_BAR_GEN, 32'(generation + 16'h0100));
         while (!x.done) @(env.tick);
+        wait_quiet();
         if (x.end_cycle != target || first.arrival != target + offset)
           tb_fail($sformatf(
                   "stimulus slipped: APB access in cycle %0d for %0d, arrival in %0d for %0d",
@@ -447,7 +463,6 @@
                   first.arrival,
                   target + offset
                   ));
-        wait_quiet();
         // the first arrival completes only if it came before a BAR_CONFIG write
         if (kind == 0) seen_config = {seen_config, first.rsp.data[32] ? "B" : "A"};
         else seen_gen = {seen_gen, (first.rsp.data[15:0] == generation) ? "B" : "A"};
