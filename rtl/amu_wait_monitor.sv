@@ -70,14 +70,18 @@ module amu_wait_monitor
     return key;
   endfunction
 
-  // Log-depth search for the lowest set bit.
-  function automatic key_vec_t first_one(input key_vec_t vec);
-    key_vec_t below;
-    below = vec;
+  // Bits at or above the lowest set bit, in log depth
+  function automatic key_vec_t at_or_above(input key_vec_t vec);
+    key_vec_t above;
+    above = vec;
     for (int shift = 1; shift < KEYS; shift = shift * 2) begin
-      below = below | (below << shift);
+      above = above | (above << shift);
     end
-    return vec & ~(below << 1);
+    return above;
+  endfunction
+
+  function automatic key_vec_t first_one(input key_vec_t vec);
+    return vec & ~(at_or_above(vec) << 1);
   endfunction
 
   // KEY TABLE
@@ -177,17 +181,21 @@ module amu_wait_monitor
   // WALKER PICK
   // The walker takes a woken key's whole list, this cycle's park included,
   // and frees the key. The next list is taken in the cycle of the last push.
+  // Woken keys are taken round robin.
   logic     walk_last;
   logic     walk_free;
+  key_vec_t pick_above_q;  // keys after the last one taken
+  key_vec_t pick_masked;
   key_vec_t pick_oh;
   logic     pick;
   entry_t   pick_head;
   count_t   pick_count;
 
-  assign walk_last = walk_busy_q && (walk_left_q == count_t'(1));
-  assign walk_free = !walk_busy_q || walk_last;
-  assign pick_oh   = walk_free ? first_one(pending_q) : '0;
-  assign pick      = |pick_oh;
+  assign walk_last   = walk_busy_q && (walk_left_q == count_t'(1));
+  assign walk_free   = !walk_busy_q || walk_last;
+  assign pick_masked = pending_q & pick_above_q;
+  assign pick_oh     = !walk_free ? '0 : first_one((pick_masked != '0) ? pick_masked : pending_q);
+  assign pick        = |pick_oh;
 
   always_comb begin
     pick_head  = '0;
@@ -268,6 +276,7 @@ module amu_wait_monitor
       pending_q    <= '0;
       parked_q     <= '0;
       walk_busy_q  <= 1'b0;
+      pick_above_q <= '0;
       walk_entry_q <= '0;
       walk_left_q  <= '0;
       keyed_q      <= '0;
@@ -277,10 +286,13 @@ module amu_wait_monitor
         count_q[k] <= '0;
       end
     end else begin
-      used_q       <= used_d;
-      pending_q    <= pending_d;
-      parked_q     <= parked_d;
-      walk_busy_q  <= walk_busy_d;
+      used_q      <= used_d;
+      pending_q   <= pending_d;
+      parked_q    <= parked_d;
+      walk_busy_q <= walk_busy_d;
+      if (pick) begin
+        pick_above_q <= at_or_above(pick_oh) << 1;
+      end
       walk_entry_q <= walk_entry_d;
       walk_left_q  <= walk_left_d;
       keyed_q      <= keyed_d;
@@ -342,6 +354,8 @@ module amu_wait_monitor
   `AMU_ASSERT(WalkerHasWork, walk_busy_q |-> walk_left_q != '0)
   `AMU_ASSERT(PickOnlyWhenFree, pick |-> walk_free)
   `AMU_ASSERT(PickHasWaiters, pick |-> pick_count != '0)
+  `AMU_ASSERT(PickOne, $onehot0(pick_oh))
+  `AMU_ASSERT(PickPending, (pick_oh & ~pending_q) == '0)
   `AMU_ASSERT(KeyedMatchesKeys, keyed_q == keyed_now)
   `AMU_ASSERT(NoParkInDrain, park_ok_o |-> !drain_i)
   `AMU_ASSERT_KNOWN(ParkOkKnown, park_ok_o)
