@@ -3,6 +3,7 @@ module amu_exec
   import amu_pkg::*;
 #(
     parameter bit FP_EN = 1'b0,
+    parameter bit SYNC_EN = 1'b0,
     // The package default is named on purpose
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned LINES = amu_pkg::LINES
@@ -33,7 +34,11 @@ module amu_exec
     // VICTIM READ
     input  amu_victim_req_t                        victim_req_i,
     output logic                                   victim_gnt_o,
-    output amu_victim_data_t                       victim_data_o
+    output amu_victim_data_t                       victim_data_o,
+    // SYNCHRONIZATION ENGINE
+    output amu_sync_op_t                           sync_op_o,
+    input  amu_sync_rsp_t                          sync_rsp_i,
+    output amu_mon_evt_t                           mon_evt_o
 );
 
   `include "amu_assert.svh"
@@ -76,6 +81,7 @@ module amu_exec
     logic signed_cmp;
     logic wide;  // 64-bit operand
     logic upper;  // 32-bit operand in lanes 3:2
+    logic keep;  // address wait, the result is the old word
   } alu_op_t;
 
   typedef struct packed {
@@ -131,6 +137,10 @@ module amu_exec
   data_t      retire_data_q;
   logic       victim_valid_q;
 
+  // SYNC HOOK SIGNALS
+  logic       e1_barrier;
+  logic       sync_answer;  // the op in E2 is answered by the sync engine
+
   // E1 ISSUE REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,7 +171,8 @@ module amu_exec
   logic                      e1_needs_read;
   logic [WORDS_PER_LINE-1:0] e1_bank;
 
-  assign e1_ok = (e1_q.status == ST_OK);
+  // Barrier ops touch no line, so they count as line ops nowhere.
+  assign e1_ok = (e1_q.status == ST_OK) && !e1_barrier;
   assign e1_needs_read = e1_valid_q && e1_ok && !e1_q.fill;
 
   // Victim reads take the cycles in which the op in E1 needs no read
@@ -229,6 +240,7 @@ module amu_exec
     e2_d.alu.signed_cmp = (e1_q.opcode inside {OP_SMIN, OP_SMAX});
     e2_d.alu.wide       = (e1_q.size == SIZE_8B);
     e2_d.alu.upper      = e1_q.lanes[2];
+    e2_d.alu.keep       = (e1_q.opcode == OP_WAIT_ADDR);
   end
 
   always_comb begin
@@ -353,8 +365,8 @@ module amu_exec
     {HALF_W{e2_q.alu.swap || (e2_q.alu.cas && cas_match) || (e2_q.alu.minmax && low_take_operand)}}
   };
   assign keep_old_mask = {
-    {HALF_W{cas_fail || (e2_q.alu.minmax && !high_take_operand)}},
-    {HALF_W{cas_fail || (e2_q.alu.minmax && !low_take_operand)}}
+    {HALF_W{cas_fail || e2_q.alu.keep || (e2_q.alu.minmax && !high_take_operand)}},
+    {HALF_W{cas_fail || e2_q.alu.keep || (e2_q.alu.minmax && !low_take_operand)}}
   };
 
   assign alu_result = (take_operand_mask & operand)
@@ -393,6 +405,13 @@ module amu_exec
       e3_cpl_d.rsp.status = cas_fail ? ST_CMP_FAIL : ST_OK;
       e3_cpl_d.rsp.data   = old_value(old_word, e2_q.lanes);
     end
+    // Sync answer
+    if (sync_answer) begin
+      e3_cpl_d.rsp.status = sync_rsp_i.park ? ST_WOKEN : sync_rsp_i.status;
+      if (sync_rsp_i.park || (e2_q.opcode != OP_WAIT_ADDR)) begin
+        e3_cpl_d.rsp.data = sync_rsp_i.park ? '0 : sync_rsp_i.data;
+      end
+    end
   end
 
   // A failed compare-and-swap carries its old value as the result, so later
@@ -403,7 +422,7 @@ module amu_exec
     e3_wr_d.lanes    = e2_q.lanes;
     e3_wr_d.fill     = e2_q.fill;
     e3_wr_d.fill_idx = e2_q.fill_idx;
-    e3_wr_d.modified = !cas_fail;
+    e3_wr_d.modified = !cas_fail && !e2_q.alu.keep;
     e3_wr_d.result   = alu_result;
   end
 
@@ -434,6 +453,64 @@ module amu_exec
   assign cpl_o.entry  = e3_cpl_q.entry;
   assign cpl_o.opcode = e3_cpl_q.opcode;
   assign cpl_o.rsp    = e3_cpl_q.rsp;
+
+  // SYNCHRONIZATION HOOKS
+  // Barrier ops and address waits meet the sync engine in E2. A wait that
+  // parks completes WOKEN with data 0, the response it gets when woken.
+  // Parks and writes reach the monitor from E3 in program order.
+  if (SYNC_EN) begin : g_sync
+    logic         e2_sync;
+    amu_mon_evt_t mon_evt_d;
+    amu_mon_evt_t mon_evt_q;
+
+    assign e1_barrier = e1_q.opcode inside {OP_BARRIER_ARRIVE, OP_WAIT_BARRIER};
+    assign e2_sync = e2_valid_q && (e2_q.status == ST_OK)
+        && (e2_q.opcode inside {OP_BARRIER_ARRIVE, OP_WAIT_BARRIER, OP_WAIT_ADDR});
+
+    always_comb begin
+      sync_op_o             = '0;
+      sync_op_o.valid       = e2_sync;
+      sync_op_o.entry       = e2_q.entry;
+      sync_op_o.opcode      = e2_q.opcode;
+      sync_op_o.barrier     = payload.operand[BARRIER_ID_W-1:0];
+      sync_op_o.barrier_bad = payload.operand[BARRIER_BAD_BIT];
+      sync_op_o.gen         = payload.compare[GEN_W-1:0];
+      sync_op_o.slot        = e2_q.slot;
+      sync_op_o.word        = e2_q.word;
+      sync_op_o.equal       = cas_match;
+    end
+
+    assign sync_answer = e2_sync;
+
+    always_comb begin
+      mon_evt_d = '0;
+      mon_evt_d.valid       = e2_valid_q && ((e2_sync && sync_rsp_i.park)
+          || (e2_q.ok && e3_wr_d.modified));
+      mon_evt_d.park = e2_sync && sync_rsp_i.park;
+      mon_evt_d.entry = e2_q.entry;
+      mon_evt_d.barrier_key = e2_q.opcode == OP_WAIT_BARRIER;
+      mon_evt_d.barrier = sync_op_o.barrier;
+      mon_evt_d.slot = e2_q.slot;
+      mon_evt_d.word = e2_q.word;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mon_evt_q <= '0;
+      end else begin
+        mon_evt_q <= mon_evt_d;
+      end
+    end
+
+    assign mon_evt_o = mon_evt_q;
+
+    `AMU_ASSERT(WriteNotified, e3_ok_q && e3_wr_q.modified |-> mon_evt_o.valid && !mon_evt_o.park)
+  end else begin : g_no_sync
+    assign e1_barrier  = 1'b0;
+    assign sync_answer = 1'b0;
+    assign sync_op_o   = '0;
+    assign mon_evt_o   = '0;
+  end
 
   // E4 REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -512,10 +589,15 @@ module amu_exec
   logic fwd_one_hot;
   logic victim_slot_busy;
   logic e1_fill_conflict;
+  logic issue_sync_op;
+  logic issue_barrier_op;
 
   assign issue_ok = issue_i.valid && (issue_i.status == ST_OK);
   assign issue_int_op = issue_i.opcode inside {OP_SWAP, OP_CAS, OP_ADD, OP_AND, OP_OR, OP_XOR,
       OP_SMIN, OP_SMAX, OP_UMIN, OP_UMAX};
+
+  assign issue_sync_op = issue_i.opcode inside {OP_BARRIER_ARRIVE, OP_WAIT_BARRIER, OP_WAIT_ADDR};
+  assign issue_barrier_op = issue_i.opcode inside {OP_BARRIER_ARRIVE, OP_WAIT_BARRIER};
 
   assign issue_lanes_legal = (issue_i.size == SIZE_8B) ? (issue_i.lanes == 4'b1111)
       : ((issue_i.size == SIZE_4B) && (issue_i.lanes inside {4'b0011, 4'b1100}));
@@ -549,7 +631,9 @@ module amu_exec
   `AMU_ASSERT(IssueModeKnown, issue_i.valid |-> !$isunknown({issue_i.status, issue_i.from_table,
                                                              issue_i.fill}))
   `AMU_ASSERT(IssueFillIdxKnown, issue_i.valid && issue_i.fill |-> !$isunknown(issue_i.fill_idx))
-  `AMU_ASSERT(IssueOpcodeBuilt, issue_ok |-> issue_int_op || (FP_EN && issue_i.opcode == OP_FADD))
+  `AMU_ASSERT(
+      IssueOpcodeBuilt,
+      issue_ok |-> issue_int_op || (FP_EN && issue_i.opcode == OP_FADD) || (SYNC_EN && issue_sync_op))
   `AMU_ASSERT(IssueIntLanes, issue_ok && issue_int_op |-> issue_lanes_legal)
   `AMU_ASSERT(IssueErrorNoFill, issue_i.valid && (issue_i.status != ST_OK) |-> !issue_i.fill)
   `AMU_ASSERT(IssueSlotInRange, issue_ok |-> ({1'b0, issue_i.slot} < (SLOT_W + 1)'(LINES)))
@@ -568,6 +652,21 @@ module amu_exec
   `AMU_ASSERT(FillReleaseWithEvt, fill_release_o.valid |-> line_evt_o.valid && line_evt_o.fill)
   `AMU_ASSERT(CmpFailOnlyCas,
               cpl_o.valid && (cpl_o.rsp.status == ST_CMP_FAIL) |-> cpl_o.opcode == OP_CAS)
+
+  // Sync ops
+  `AMU_ASSERT(
+      BarrierOpNoLine,
+      issue_ok && issue_barrier_op |-> issue_i.slot == '0 && issue_i.lanes == '0 && !issue_i.fill)
+  `AMU_ASSERT(WaitAddrLanes, issue_ok && issue_i.opcode == OP_WAIT_ADDR |-> issue_lanes_legal)
+  `AMU_ASSERT(BarrierNoRead, e1_valid_q && e1_barrier |-> !e1_needs_read)
+  `AMU_ASSERT(WaitNeverWrites, e3_ok_q && e3_cpl_q.opcode == OP_WAIT_ADDR |-> !e3_wr_q.modified)
+  `AMU_ASSERT(
+      WokenOnlyParked,
+      cpl_o.valid && cpl_o.rsp.status == ST_WOKEN |-> mon_evt_o.valid && mon_evt_o.park && mon_evt_o.entry == cpl_o.entry)
+  `AMU_ASSERT(
+      ParkOnlyWaits,
+      mon_evt_o.valid && mon_evt_o.park |-> cpl_o.valid && cpl_o.opcode inside {OP_WAIT_ADDR, OP_WAIT_BARRIER})
+  `AMU_ASSERT(WriteEvtIsWrite, mon_evt_o.valid && !mon_evt_o.park |-> e3_ok_q && e3_wr_q.modified)
 
   // COVERAGE
   `AMU_COVER(FwdFromE3, e2_valid_q && e2_q.fwd[0].e3)
