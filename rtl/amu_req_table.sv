@@ -32,6 +32,10 @@ module amu_req_table
     /* verilator lint_on UNUSEDSIGNAL */
     output amu_payload_t  payload_o,
     input  amu_cpl_t      cpl_i,
+    // WAIT MONITOR
+    input  amu_link_evt_t wait_link_i,       // parked entry joins a waiter list
+    input  amu_wake_evt_t wait_wake_i,       // woken waiter to answer
+    output entry_t        wait_next_o,       // next waiter after wait_wake_i
     // RESPONSE PORT
     output logic          fab_rsp_valid_o,
     output amu_rsp_flit_t fab_rsp_flit_o,
@@ -121,6 +125,11 @@ module amu_req_table
     if (link_i) begin
       next_q[entry_idx_t'(link_prev_i)] <= alloc_entry_o;
     end
+    // A parked entry has left its line chain, so its next pointer is free
+    // to link the waiters of its key.
+    if (wait_link_i.valid) begin
+      next_q[entry_idx_t'(wait_link_i.entry)] <= wait_link_i.next;
+    end
   end
 
   // HEAD READ
@@ -172,6 +181,9 @@ module amu_req_table
       .wr_data_i   (alloc_issue_i.payload)
   );
 
+  // WAITER LISTS
+  assign wait_next_o = next_q[entry_idx_t'(wait_wake_i.entry)];
+
   // RESPONSES
   amu_rsp_send #(
       .ENTRIES(ENTRIES)
@@ -180,6 +192,7 @@ module amu_req_table
       .rst_ni          (rst_ni),
       .link_up_i       (link_up_i),
       .cpl_i           (cpl_i),
+      .wake_i          (wait_wake_i),
       .fab_rsp_valid_o (fab_rsp_valid_o),
       .fab_rsp_flit_o  (fab_rsp_flit_o),
       .fab_rsp_credit_i(fab_rsp_credit_i),
@@ -197,6 +210,12 @@ module amu_req_table
   `AMU_ASSERT(TableIssueInUse,
               issue_i.valid && issue_i.from_table |-> !free_q[entry_idx_t'(issue_i.entry)])
   `AMU_ASSERT(EntryInRange, alloc_i |-> int'(alloc_entry_o) < ENTRIES)
+  `AMU_ASSERT(
+      WaitLinkInUse,
+      wait_link_i.valid |-> !free_q[entry_idx_t'(wait_link_i.entry)] && !free_q[entry_idx_t'(wait_link_i.next)])
+  `AMU_ASSERT(WaitLinkNotChained,
+              wait_link_i.valid |-> !(link_i && link_prev_i == wait_link_i.entry))
+  `AMU_ASSERT(WaitWakeInUse, wait_wake_i.valid |-> !free_q[entry_idx_t'(wait_wake_i.entry)])
   `AMU_ASSERT_KNOWN(AllocKnown, alloc_i)
   `AMU_ASSERT_KNOWN(EntryAvailKnown, entry_avail_o)
 

@@ -11,6 +11,7 @@ module amu_rsp_send
     input  logic          rst_ni,
     input  logic          link_up_i,
     input  amu_cpl_t      cpl_i,
+    input  amu_wake_evt_t wake_i,            // a parked wait is woken
     output logic          fab_rsp_valid_o,
     output amu_rsp_flit_t fab_rsp_flit_o,
     input  logic          fab_rsp_credit_i,
@@ -60,13 +61,25 @@ module amu_rsp_send
   logic                         push;
   logic                         pop;
 
+  // PARKED WAITS
+  // A wait that parks completes WOKEN, and that response is written to the
+  // result RAM at once. Its wake only queues the entry, through a second
+  // push port, so a wake never needs the RAM write port.
+  logic                         park;
+  logic                         answer;
+  logic                         wake_push;
+
+  assign park = cpl_i.valid && (cpl_i.rsp.status == ST_WOKEN);
+  assign answer = cpl_i.valid && !park;
+  assign wake_push = wake_i.valid;
+
   assign done_empty = done_count_q == '0;
   assign credit_gain = fab_rsp_credit_i && link_up_i;
 
   // A completion goes straight to the output register when nothing is queued
   // ahead of it, so a hit is answered in the cycle after E3.
-  assign direct = cpl_i.valid && done_empty && !read_pending_q && (credit_q != '0);
-  assign push = cpl_i.valid && !direct;
+  assign direct = answer && done_empty && !read_pending_q && (credit_q != '0);
+  assign push = answer && !direct;
   assign pop = !done_empty && (credit_q != '0);
   assign credit_spend = direct || pop;
 
@@ -84,13 +97,11 @@ module amu_rsp_send
       done_rd_q    <= '0;
       done_count_q <= '0;
     end else begin
-      if (push) begin
-        done_wr_q <= done_wr_q + entry_idx_t'(1);
-      end
+      done_wr_q <= done_wr_q + entry_idx_t'(push) + entry_idx_t'(wake_push);
       if (pop) begin
         done_rd_q <= done_rd_q + entry_idx_t'(1);
       end
-      done_count_q <= done_count_q + count_t'(push) - count_t'(pop);
+      done_count_q <= done_count_q + count_t'(push) + count_t'(wake_push) - count_t'(pop);
     end
   end
 
@@ -98,6 +109,9 @@ module amu_rsp_send
   always_ff @(posedge clk_i) begin
     if (push) begin
       done_q[done_wr_q] <= entry_idx_t'(cpl_i.entry);
+    end
+    if (wake_push) begin
+      done_q[done_wr_q+entry_idx_t'(push)] <= entry_idx_t'(wake_i.entry);
     end
   end
 
@@ -112,7 +126,7 @@ module amu_rsp_send
       .rd_en_i     (pop),
       .rd_addr_i   (done_q[done_rd_q]),
       .rd_data_o   (read_data),
-      .wr_en_i     (push),
+      .wr_en_i     (push || park),
       .wr_addr_i   (entry_idx_t'(cpl_i.entry)),
       .wr_lane_en_i(1'b1),
       .wr_data_i   ({cpl_i.opcode, cpl_i.rsp})
@@ -168,9 +182,30 @@ module amu_rsp_send
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  // Entries whose WOKEN response waits in the result RAM
+  logic [ENTRIES-1:0] parked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q <= '0;
+    end else begin
+      if (wake_push) begin
+        parked_q[entry_idx_t'(wake_i.entry)] <= 1'b0;
+      end
+      if (park) begin
+        parked_q[entry_idx_t'(cpl_i.entry)] <= 1'b1;
+      end
+    end
+  end
+`endif
+
+  `AMU_ASSERT(WakeOnlyParked, wake_push |-> parked_q[entry_idx_t'(wake_i.entry)])
+  `AMU_ASSERT(ParkOnce, park |-> !parked_q[entry_idx_t'(cpl_i.entry)])
   `AMU_ASSERT(CreditNotNegative, credit_spend |-> credit_q != '0)
   `AMU_ASSERT(CreditNoOverflow, credit_gain && !credit_spend |-> credit_q != '1)
-  `AMU_ASSERT(DoneQueueNoOverflow, push |-> (int'(done_count_q) < ENTRIES) || pop)
+  `AMU_ASSERT(DoneQueueNoOverflow,
+              int'(done_count_q) + int'(push) + int'(wake_push) - int'(pop) <= ENTRIES)
   `AMU_ASSERT(DoneQueueNoUnderflow, pop |-> !done_empty)
   `AMU_ASSERT(DoneQueueBounded, int'(done_count_q) <= ENTRIES)
   `AMU_ASSERT(OneLoadPerCycle, !(read_pending_q && direct))
@@ -178,8 +213,13 @@ module amu_rsp_send
   `AMU_ASSERT_KNOWN(ErrValidKnown, err_evt_o.valid)
   `AMU_ASSERT(CplKnown, cpl_i.valid |-> !$isunknown({cpl_i.entry, cpl_i.rsp.status}))
 
+  `AMU_ASSERT(WakeEntryKnown, wake_i.valid |-> !$isunknown(wake_i.entry))
+  `AMU_ASSERT(ParkOnlyWaits,
+              park |-> cpl_i.opcode inside {OP_WAIT_ADDR, OP_WAIT_BARRIER} && cpl_i.rsp.data == '0)
+
   `AMU_COVER(DirectResponse, direct)
   `AMU_COVER(QueuedResponse, push)
   `AMU_COVER(NoCreditHeld, cpl_i.valid && credit_q == '0)
+  `AMU_COVER(WakeWithCompletion, wake_push && push)
 
 endmodule
