@@ -6,7 +6,7 @@ BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 
 # Feature builds covered by lint, elab and test. Each is FP_EN,SYNC_EN.
-FEATURE_BUILDS ?= 0,0
+FEATURE_BUILDS ?= 0,1 0,0
 
 VERILATOR ?= verilator
 SLANG ?= slang

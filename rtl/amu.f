@@ -10,6 +10,9 @@ rtl/amu_snoop.sv
 rtl/amu_line_dir.sv
 rtl/amu_rsp_send.sv
 rtl/amu_req_table.sv
+rtl/amu_wait_monitor.sv
+rtl/amu_barrier.sv
+rtl/amu_sync.sv
 rtl/amu_exec.sv
 rtl/amu_coh_fifo.sv
 rtl/amu_coh_ram_fifo.sv

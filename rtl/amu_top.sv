@@ -3,7 +3,7 @@ module amu_top
   import amu_pkg::*;
 #(
     parameter bit FP_EN = 1'b0,
-    parameter bit SYNC_EN = 1'b0,
+    parameter bit SYNC_EN = 1'b1,
     // The package defaults are named on purpose
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned LINES = amu_pkg::LINES,
@@ -63,9 +63,6 @@ module amu_top
   if (FP_EN) begin : g_fp_check
     $error("amu_top FP_EN=1: the FP add path is not built yet");
   end
-  if (SYNC_EN) begin : g_sync_check
-    $error("amu_top SYNC_EN=1: the synchronization engine is not built yet");
-  end
 
   // RESET AND LINK-UP
   logic rst_n;
@@ -121,6 +118,24 @@ module amu_top
       .credits_home_o  (credits_home)
   );
 
+  // SYNC ENGINE SIGNALS
+  // The monitor's outputs are read only when SYNC_EN is 1. Barrier ops are
+  // counted as they arrive at the port, so barrier setups keep their order
+  // with them.
+  logic          [LINES-1:0] keyed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  amu_sync_op_t              sync_op;
+  amu_mon_evt_t              mon_evt;
+  entry_t                    wait_next;
+  logic                      port_barrier_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  amu_sync_rsp_t             sync_rsp;
+  amu_link_evt_t             wait_link;
+  amu_wake_evt_t             wait_wake;
+
+  assign port_barrier_op = fab_req_valid_i
+      && (fab_req_flit_i.opcode inside {OP_BARRIER_ARRIVE, OP_WAIT_BARRIER});
+
   // LINE DIRECTORY AND REQUEST TABLE
   logic             entry_avail;
   logic             entry_avail2;
@@ -141,7 +156,7 @@ module amu_top
   amu_evict_req_t   evict;
   logic             evict_ready;
   amu_wb_ack_evt_t  wb_ack;
-  // Snoop releases are for the wait monitor, which is not built yet.
+  // Snoop releases are read by the wait monitor only.
   /* verilator lint_off UNUSEDSIGNAL */
   amu_slot_evt_t    line_release;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -190,7 +205,7 @@ module amu_top
       .evict_o          (evict),
       .evict_ready_i    (evict_ready),
       .wb_ack_i         (wb_ack),
-      .keyed_i          ('0),
+      .keyed_i          (keyed),
       .release_o        (line_release),
       .drain_i          (1'b0),
       .snp_lookup_i     (snp_lookup),
@@ -227,6 +242,9 @@ module amu_top
       .issue_i         (issue),
       .payload_o       (payload),
       .cpl_i           (cpl),
+      .wait_link_i     (wait_link),
+      .wait_wake_i     (wait_wake),
+      .wait_next_o     (wait_next),
       .fab_rsp_valid_o (fab_rsp_valid_o),
       .fab_rsp_flit_o  (fab_rsp_flit_o),
       .fab_rsp_credit_i(fab_rsp_credit_i),
@@ -254,8 +272,9 @@ module amu_top
   amu_victim_data_t                       victim_data;
 
   amu_exec #(
-      .FP_EN(FP_EN),
-      .LINES(LINES)
+      .FP_EN  (FP_EN),
+      .SYNC_EN(SYNC_EN),
+      .LINES  (LINES)
   ) u_exec (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -279,7 +298,10 @@ module amu_top
       .fill_release_o (fill_release),
       .victim_req_i   (victim_req),
       .victim_gnt_o   (victim_gnt),
-      .victim_data_o  (victim_data)
+      .victim_data_o  (victim_data),
+      .sync_op_o      (sync_op),
+      .sync_rsp_i     (sync_rsp),
+      .mon_evt_o      (mon_evt)
   );
 
   amu_line_store #(
@@ -358,6 +380,55 @@ module amu_top
       .idle_o            (coh_idle)
   );
 
+  // SYNC ENGINE
+  // Barrier setups and reads are used only when SYNC_EN is 1.
+  /* verilator lint_off UNUSEDSIGNAL */
+  amu_bar_setup_t                  bar_setup;
+  barrier_id_t                     bar_read_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [APB_DATA_W-1:0] bar_read_config;
+  logic           [APB_DATA_W-1:0] bar_read_gen;
+  logic           [APB_DATA_W-1:0] bar_read_status;
+  // Queued barrier and monitor work, read by no unit of this build
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            sync_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (SYNC_EN) begin : g_sync
+    amu_sync #(
+        .LINES  (LINES),
+        .ENTRIES(ENTRIES)
+    ) u_sync (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .op_i         (sync_op),
+        .rsp_o        (sync_rsp),
+        .mon_evt_i    (mon_evt),
+        .release_i    (line_release),
+        .drain_i      (1'b0),
+        .keyed_o      (keyed),
+        .link_o       (wait_link),
+        .wake_o       (wait_wake),
+        .wake_next_i  (wait_next),
+        .port_op_i    (port_barrier_op),
+        .setup_i      (bar_setup),
+        .read_sel_i   (bar_read_sel),
+        .read_config_o(bar_read_config),
+        .read_gen_o   (bar_read_gen),
+        .read_status_o(bar_read_status),
+        .busy_o       (sync_busy)
+    );
+  end else begin : g_no_sync
+    assign sync_rsp        = '0;
+    assign keyed           = '0;
+    assign wait_link       = '0;
+    assign wait_wake       = '0;
+    assign bar_read_config = '0;
+    assign bar_read_gen    = '0;
+    assign bar_read_status = '0;
+    assign sync_busy       = 1'b0;
+  end
+
   // REGISTERS
   // STATUS.IDLE means no request anywhere in the unit and no line held.
   logic idle;
@@ -394,7 +465,12 @@ module amu_top
       .retry_backoff_o(retry_backoff),
       .drain_o        (drain),
       .idle_gate_en_o (idle_gate_en),
-      .irq_o          (irq_o)
+      .irq_o          (irq_o),
+      .bar_setup_o    (bar_setup),
+      .bar_select_o   (bar_read_sel),
+      .bar_config_i   (bar_read_config),
+      .bar_gen_i      (bar_read_gen),
+      .bar_status_i   (bar_read_status)
   );
 
   // ASSERTIONS
