@@ -556,6 +556,9 @@ class amu_ref_model;
             break;
           end
         end
+        // a wait ahead of it that had no answer is the oldest op, and it was performed
+        if (progress_op >= 0 && sync.wait_ahead(rec, rel, rec.hist[progress_op].link_index))
+          progress_op = -1;
         if (progress_op >= 0 && rel.waived) progress_waived++;
         else if (progress_op >= 0) begin
           progress_checks++;

@@ -98,6 +98,7 @@ class amu_sync_model;
   amu_bar_rec bars[BARRIERS];
   amu_sync_rec waits_out[bit [15:0]];
   amu_sync_rec line_parked[line_addr_t][$];
+  amu_op line_waits[line_addr_t][$];  // every WAIT_ADDR, kept a while after its answer
   amu_sync_rec obliged[$];
   amu_key_snap recent[$];
   int unsigned select;
@@ -159,6 +160,7 @@ class amu_sync_model;
       foreach (recent[i]) if (snap_allows(recent[i], w.key)) w.np_window = 1'b1;
     end
     if (w.barrier >= 0) bars[w.barrier].pending.push_back(op);
+    else line_waits[line_of(op.flit.addr)].push_back(op);
   endfunction
 
   function bit snap_allows(amu_key_snap s, bit [63:0] own);
@@ -313,6 +315,26 @@ class amu_sync_model;
   endfunction
 
   // LINE EVENTS
+  // A wait that arrived ahead of an op and had no answer at the snoop is the
+  // oldest op the forward-progress rule names, and a parked wait has been
+  // performed.
+  function bit wait_ahead(amu_line_rec rec, amu_release_t rel, int unsigned link_index);
+    amu_op keep[$];
+    bit found = 1'b0;
+    if (!line_waits.exists(rec.line)) return 1'b0;
+    foreach (line_waits[rec.line][i]) begin
+      amu_op w = line_waits[rec.line][i];
+      if (w.have_rsp && w.rsp_cycle + 4000 < cycle) continue;
+      keep.push_back(w);
+      if (w.link_index < link_index && w.arrival + 2 <= rel.snoop_cycle &&
+          (!w.have_rsp || w.rsp_cycle >= rel.snoop_cycle) &&
+          w.link_index < model.taken_by(rel.snoop_cycle + 1))
+        found = 1'b1;
+    end
+    line_waits[rec.line] = keep;
+    return found;
+  endfunction
+
   function void on_line_write(amu_line_rec rec, amu_op op);
     amu_sync_rec keep[$];
     if (!line_parked.exists(rec.line)) return;
@@ -670,6 +692,7 @@ class amu_sync_model;
     foreach (bars[b]) bars[b] = new();
     waits_out.delete();
     line_parked.delete();
+    line_waits.delete();
     obliged.delete();
     recent.delete();
     select = 0;

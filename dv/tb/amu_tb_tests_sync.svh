@@ -787,10 +787,10 @@
     sync_error(arrive(6), ST_ERR_BARRIER, ERR_BIT_BARRIER);
     reg_write(REG_ERR_STATUS, 32'h7F);
 
-    // eight waiters on each of four barriers, one completion each
+    // up to eight waiters on each of four barriers, within the park quota, one completion each
     for (int b = 10; b < 14; b++) bar_setup(b, 1'b1, 2);
     for (int b = 10; b < 14; b++) begin
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < 8 && i < env.model.sync.park_quota() / 4; i++) begin
         amu_op op = wait_bar(b, bar_generation(b));
         ws.push_back(op);
         send(op);
