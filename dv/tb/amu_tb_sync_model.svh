@@ -106,6 +106,7 @@ class amu_sync_model;
   int unsigned drain_cycle;
   int unsigned cycle;
   longint unsigned rsp_starved;
+  longint unsigned starved_at[int unsigned];  // rsp_starved by cycle, for events found late
 
   // figures for the tests
   int unsigned wake_bound = 200;
@@ -621,7 +622,7 @@ class amu_sync_model;
     w.obliged = 1'b1;
     w.oblige_cycle = at;
     w.oblige_extra = extra + waits_out.num();
-    w.oblige_starved = rsp_starved;
+    w.oblige_starved = starved_at.exists(at) ? starved_at[at] : rsp_starved;
     w.oblige_what = what;
     obliged.push_back(w);
     obliged_count++;
@@ -663,6 +664,8 @@ class amu_sync_model;
     cycle = now;
     poll_apb();
     if (rsp_sink != null && rsp_sink.dut_credits <= 0) rsp_starved++;
+    starved_at[now] = rsp_starved;
+    if (now >= 100000) starved_at.delete(now - 100000);
     s = snapshot();
     foreach (waits_out[k]) if (snap_allows(s, waits_out[k].key)) waits_out[k].np_window = 1'b1;
     recent.push_back(s);
