@@ -33,13 +33,11 @@ module amu_wait_monitor
 
   localparam int unsigned KEYS = (MONITOR_KEYS < LINES / 2) ? MONITOR_KEYS : LINES / 2;
   localparam int unsigned QUOTA = 3 * ENTRIES / 4;
-  localparam int unsigned KEY_IW = $clog2(KEYS);
   localparam int unsigned COUNT_W = $clog2(QUOTA + 1);
   localparam int unsigned SLOT_IW = $clog2(LINES);
   localparam int unsigned ENTRY_IW = $clog2(ENTRIES);
 
   typedef logic [KEYS-1:0] key_vec_t;
-  typedef logic [KEY_IW-1:0] key_idx_t;
   typedef logic [COUNT_W-1:0] count_t;
 
   // A key names a word of a held line or a barrier. Fields of the other
@@ -85,21 +83,23 @@ module amu_wait_monitor
   endfunction
 
   // KEY TABLE
+  // Pending keys are woken and wait for the walker to take their waiters.
   key_vec_t  used_q;
   key_vec_t  used_d;
-  key_vec_t  pending_q;  // woken, waiters not yet taken by the walker
+  key_vec_t  pending_q;
   key_vec_t  pending_d;
-  key_addr_t addr_q                                                   [KEYS];
-  entry_t    head_q                                                   [KEYS];
-  count_t    count_q                                                  [KEYS];
+  key_addr_t addr_q       [KEYS];
+  entry_t    head_q       [KEYS];
+  count_t    count_q      [KEYS];
 
   // Table after this cycle's park, before the walker takes a key
   key_vec_t  used_park;
-  key_addr_t addr_park                                                [KEYS];
-  entry_t    head_park                                                [KEYS];
-  count_t    count_park                                               [KEYS];
+  key_addr_t addr_park    [KEYS];
+  entry_t    head_park    [KEYS];
+  count_t    count_park   [KEYS];
 
-  count_t    parked_q;  // parked waits not yet taken by the walker
+  // Parked waits not yet taken by the walker
+  count_t    parked_q;
   count_t    parked_d;
 
   // WALKER
