@@ -171,7 +171,7 @@ module amu_exec
   logic                      e1_needs_read;
   logic [WORDS_PER_LINE-1:0] e1_bank;
 
-  // Barrier ops touch no line, so they count as line ops nowhere.
+  // Barrier ops touch no line, so they neither read, forward nor write.
   assign e1_ok = (e1_q.status == ST_OK) && !e1_barrier;
   assign e1_needs_read = e1_valid_q && e1_ok && !e1_q.fill;
 
@@ -460,6 +460,8 @@ module amu_exec
   // Parks and writes reach the monitor from E3 in program order.
   if (SYNC_EN) begin : g_sync
     logic         e2_sync;
+    logic         e2_park;
+    logic         e2_write;
     amu_mon_evt_t mon_evt_d;
     amu_mon_evt_t mon_evt_q;
 
@@ -481,17 +483,18 @@ module amu_exec
     end
 
     assign sync_answer = e2_sync;
+    assign e2_park = e2_sync && sync_rsp_i.park;
+    assign e2_write = e2_q.ok && e3_wr_d.modified;
 
     always_comb begin
-      mon_evt_d = '0;
-      mon_evt_d.valid       = e2_valid_q && ((e2_sync && sync_rsp_i.park)
-          || (e2_q.ok && e3_wr_d.modified));
-      mon_evt_d.park = e2_sync && sync_rsp_i.park;
-      mon_evt_d.entry = e2_q.entry;
+      mon_evt_d             = '0;
+      mon_evt_d.valid       = e2_valid_q && (e2_park || e2_write);
+      mon_evt_d.park        = e2_park;
+      mon_evt_d.entry       = e2_q.entry;
       mon_evt_d.barrier_key = e2_q.opcode == OP_WAIT_BARRIER;
-      mon_evt_d.barrier = sync_op_o.barrier;
-      mon_evt_d.slot = e2_q.slot;
-      mon_evt_d.word = e2_q.word;
+      mon_evt_d.barrier     = sync_op_o.barrier;
+      mon_evt_d.slot        = e2_q.slot;
+      mon_evt_d.word        = e2_q.word;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
