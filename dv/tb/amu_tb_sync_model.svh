@@ -654,7 +654,9 @@ class amu_sync_model;
   function amu_key_snap snapshot();
     amu_key_snap s = new();
     s.waits = waits_out.num();
-    foreach (waits_out[k]) s.keys[waits_out[k].key] = 1;
+    // a wait known to answer without parking holds no key
+    foreach (waits_out[k])
+    if (!waits_out[k].resolved || waits_out[k].can_park) s.keys[waits_out[k].key] = 1;
     return s;
   endfunction
 
