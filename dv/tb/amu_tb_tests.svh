@@ -389,6 +389,7 @@ class amu_tb_tests;
       "wait_barrier": test_wait_barrier();
       "wait_drain": test_wait_drain();
       "sync_random": test_sync_random();
+      "sync_reset": test_sync_reset();
       "sync_absent": test_sync_absent();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase

@@ -920,6 +920,64 @@
     finish();
   endtask
 
+  // RESET WITH PARKED WAITS
+  // The waits are lost with the reset, so any answer to them fails in the
+  // model as a response with no request outstanding.
+  task automatic test_sync_reset();
+    amu_op ws[$];
+    line_addr_t line;
+    int unsigned parked;
+    need_sync();
+    start();
+    line = fresh_line();
+    send(mk(OP_OR, SIZE_8B, addr_of(line, 0), 64'd0));
+    wait_quiet();
+    bar_setup(3, 1'b1, 4);
+    send(arrive(3));
+    send(arrive(3));
+    bar_set_gen(3, 16'h1234);
+    wait_quiet();
+    for (int i = 0; i < 4; i++) begin
+      amu_op a = park_word(addr_of(line, 8 * i), SIZE_8B);
+      amu_op b = wait_bar(3, bar_generation(3));
+      ws.push_back(a);
+      ws.push_back(b);
+      send(a);
+      send(b);
+    end
+    note_parked(ws, 60, parked);
+    unit_reset(4);
+    wait_cycles(300);
+
+    // barriers and registers back at their reset values
+    reg_expect(REG_BAR_SELECT, '1, 32'h0, "BAR_SELECT after reset");
+    bar_check(3, "barrier 3 after reset");
+    sync_error(arrive(3), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    sync_error(wait_bar(3, 16'd0), ST_ERR_BARRIER, ERR_BIT_BARRIER);
+    reg_write(REG_ERR_STATUS, 32'h7F);
+
+    // the monitor parks and wakes again from empty
+    ws.delete();
+    line = fresh_line();
+    send(mk(OP_OR, SIZE_8B, addr_of(line, 0), 64'd0));
+    wait_quiet();
+    for (int i = 0; i < env.model.sync.key_limit(); i++) begin
+      amu_op a = park_word(addr_of(line, 8 * (i % 8)), SIZE_8B);
+      ws.push_back(a);
+      send(a);
+    end
+    note_parked(ws, 60, parked);
+    for (int i = 0; i < 8; i++) send(mk(OP_ADD, SIZE_8B, addr_of(line, 8 * i), 64'd0));
+    foreach (ws[i]) expect_answer(ws[i], ST_WOKEN, wake_within(ws.size()), "wait after the reset");
+    bar_setup(3, 1'b1, 2);
+    for (int i = 0; i < 4; i++) send(arrive(3));
+    wait_quiet();
+    bar_check(3, "barrier 3 set up again after reset");
+    sync_summary();
+    if (sync_parks_seen == 0) tb_fail("no wait stayed parked, so the reset was not tested");
+    finish();
+  endtask
+
   // RANDOM SYNC STREAM
   task automatic test_sync_random();
     amu_traffic t = new();
