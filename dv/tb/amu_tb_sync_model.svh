@@ -435,6 +435,8 @@ class amu_sync_model;
       amu_sync_rec w = op.sync;
       amu_bar_hyp next_hyps[$];
       bit all_park = 1'b1;
+      bit park_then_setup = 1'b1;  // every order that parks it has a setup after it
+      int unsigned park_wake = 0;
       if (!op.have_rsp && !(w.is_wait && cycle >= op.arrival + 8)) break;
       void'(bar.pending.pop_front());
       foreach (bar.hyps[i]) begin
@@ -447,6 +449,10 @@ class amu_sync_model;
           apply_op(options[k], op, e);
           if (op.have_rsp && !rsp_matches(e, op.rsp.status, op.rsp.data)) continue;
           if (!e.can_park) all_park = 1'b0;
+          else if (options[k].next < bar.setups.size()) begin
+            if (bar.setups[options[k].next].access > park_wake)
+              park_wake = bar.setups[options[k].next].access;
+          end else park_then_setup = 1'b0;
           merge_exp(w, e);
           add_hyp(next_hyps, options[k]);
         end
@@ -486,12 +492,15 @@ class amu_sync_model;
             oblige(bar.parked[i], op.rsp_cycle, $sformatf(
                    "completion by the arrival in cycle %0d", op.arrival));
         end
-      end else if (!op.have_rsp && all_park) begin
-        w.definite_park = 1'b1;
+      end else if (!op.have_rsp && w.can_park) begin
+        // a wait that parks in some order is a waiter whenever it is unanswered
+        w.definite_park = all_park;
         bar.parked.push_back(w);
         foreach (bar.setups[s])
         if (bar.setups[s].access >= op.arrival + 8)
           oblige(w, bar.setups[s].access, setup_name(bar.setups[s]));
+        if (park_then_setup && park_wake != 0)
+          oblige(w, park_wake, "the setup that follows it in every order in which it parks");
         if (drain_started)
           oblige(w, (cycle > drain_cycle) ? cycle : drain_cycle, "the drain", drain_bound_extra);
       end
@@ -615,19 +624,22 @@ class amu_sync_model;
     drain_started = 1'b1;
     drain_cycle   = access;
     foreach (waits_out[k])
-    if (waits_out[k].definite_park) oblige(waits_out[k], access, "the drain", drain_bound_extra);
+    if (waits_out[k].resolved && waits_out[k].can_park)
+      oblige(waits_out[k], access, "the drain", drain_bound_extra);
   endfunction
 
   // WAKE OBLIGATIONS
   function void oblige(amu_sync_rec w, int unsigned at, string what, int unsigned extra = 0);
-    if (w.op.have_rsp || w.obliged) return;
+    if (w.op.have_rsp || (w.obliged && at >= w.oblige_cycle)) return;
+    if (!w.obliged) begin
+      obliged.push_back(w);
+      obliged_count++;
+    end
     w.obliged = 1'b1;
     w.oblige_cycle = at;
     w.oblige_extra = extra + waits_out.num();
     w.oblige_starved = starved_at.exists(at) ? starved_at[at] : rsp_starved;
     w.oblige_what = what;
-    obliged.push_back(w);
-    obliged_count++;
   endfunction
 
   function void check_obligations();
