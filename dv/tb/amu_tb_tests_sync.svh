@@ -721,6 +721,26 @@
       $display("INFO %0d waiters answered under back-pressure, sink held credits for %0d cycles",
                n, env.sink.stall_cycles);
     end
+    // waits on a line whose fetch ends in a Grant with error, and one near its beat
+    for (int offset = -4; offset <= 8; offset += 4) begin
+      line_addr_t bad = fresh_line();
+      int unsigned ru;
+      amu_op first = park_word(addr_of(bad, 8), SIZE_8B);
+      amu_op second = park_word(addr_of(bad, 16), SIZE_4B);
+      env.home.error_lines[bad]  = 1;
+      env.home.line_latency[bad] = 40;
+      send(first);
+      wait_ru(bad, ru);
+      send(second, ru + 40 + offset);
+      expect_answer(first, ST_ERR_FETCH, 500, "wait on a line whose Grant has an error");
+      wait_cycles(100);
+      if (!second.have_rsp) send(mk(OP_OR, SIZE_8B, addr_of(bad, 16), 64'd0));
+      wait_response(second, wake_within(1));
+      $display("INFO wait %0d cycles from the error beat answered %s", offset, status_name(
+               second.rsp.status));
+    end
+    reg_write(REG_ERR_STATUS, 32'h7F);
+
     sync_summary();
     if (sync_parks_seen == 0) tb_fail("no wait stayed parked, so no wake was tested");
     tb_measure("wait_addr_worst_wake_cycles", $sformatf("%0d", env.model.sync.worst_wake));
