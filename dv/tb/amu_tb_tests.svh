@@ -31,6 +31,7 @@ class amu_tb_tests;
     next_line = line_addr_t'({$urandom(), $urandom()}) & ~line_addr_t'(16'hFFFF);
     env.model.sync.rsp_sink = env.sink;
     env.model.sync.apb = env.apb;
+    env.model.sync.wake_bound = knob("WAKE_BOUND", env.model.sync.wake_bound);
   endfunction
 
   // A plusarg of the same name overrides a test setting when a failure is reduced.
