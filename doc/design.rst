@@ -243,8 +243,13 @@ Coherent requester
   flight lets its oldest op issue at top priority first.
 - The drain stops request credits, wakes every monitor key, answers waits
   that would park with NOT_PARKED, evicts every line once its chain is done,
-  and reports done when the ingress holds all 8 credits with an empty FIFO
-  and no entry or line is in use.
+  and reports done when the ingress holds all 8 credits with an empty FIFO,
+  no entry or line is in use and every REQ, WB and SRSP credit is back.
+- The peers' receive entries are not known to the unit. Each outbound credit
+  counter keeps the largest count it has held since link-up and takes that
+  as the peer's full count. The initial grant makes this exact unless we
+  spend a credit of a channel before its grant is complete and the channel
+  never fills up again before the drain.
 
 Synchronization engine and power
 --------------------------------

@@ -65,7 +65,8 @@ module amu_coh_req
     // CONFIGURATION AND STATUS
     input  backoff_t            retry_backoff_i,
     output logic                proto_err_o,         // one-cycle pulse per protocol error
-    output logic                idle_o
+    output logic                idle_o,
+    output logic                credits_back_o       // every REQ, WB and SRSP credit is back
 );
 
   localparam int unsigned GNT_COUNT_W = $clog2(GNT_CREDITS + 1);
@@ -147,6 +148,9 @@ module amu_coh_req
   // UNIT STATUS
   logic                                fetch_idle;
   logic                                wb_idle;
+  logic                                req_credits_back;
+  logic                                wb_credits_back;
+  logic                                srsp_credits_back;
 
   // FETCH SLOTS
   amu_fetch_slots #(
@@ -173,7 +177,8 @@ module amu_coh_req
       .snp_captured_i   (snp_lookup_o),
       .snp_pending_i    (snp_pending_i),
       .query_known_o    (snp_fetch_known_o),
-      .idle_o           (fetch_idle)
+      .idle_o           (fetch_idle),
+      .credits_back_o   (req_credits_back)
   );
 
   // GRANT
@@ -288,7 +293,8 @@ module amu_coh_req
       .link_up_i  (link_up_i),
       .credit_i   (home_srsp_credit_i),
       .spend_i    (srsp_spend),
-      .available_o(srsp_credit_available)
+      .available_o(srsp_credit_available),
+      .all_back_o (srsp_credits_back)
   );
 
   assign snp_plain = snp_answer_i.valid && !snp_answer_i.data;
@@ -366,7 +372,8 @@ module amu_coh_req
       .ack_valid_i     (wb_ack_beat),
       .ack_id_i        (home_rsp_flit_i.id),
       .ack_hit_o       (wb_ack_hit),
-      .idle_o          (wb_idle)
+      .idle_o          (wb_idle),
+      .credits_back_o  (wb_credits_back)
   );
 
   // RSP CHANNEL
@@ -433,6 +440,7 @@ module amu_coh_req
   // STATUS
   assign idle_o = fetch_idle && wb_idle && ack_empty && !srsp_valid_q && !grant_q.valid && snp_idle
       && !snp_flight_q;
+  assign credits_back_o = req_credits_back && wb_credits_back && srsp_credits_back;
 
   // ASSERTIONS
   `AMU_ASSERT(a_gnt_held_range, gnt_held_q <= gnt_count_t'(GNT_CREDITS))

@@ -30,7 +30,8 @@ module amu_fetch_slots
     input  amu_snp_lookup_t    snp_captured_i,     // snoop looked up this cycle
     input  amu_snp_pending_t   snp_pending_i,
     output logic               query_known_o,      // its ReadUnique reached the home first
-    output logic               idle_o
+    output logic               idle_o,
+    output logic               credits_back_o      // every REQ credit is back with us
 );
 
   typedef struct packed {
@@ -142,7 +143,8 @@ module amu_fetch_slots
       .link_up_i  (link_up_i),
       .credit_i   (home_req_credit_i),
       .spend_i    (send),
-      .available_o(credit_available)
+      .available_o(credit_available),
+      .all_back_o (credits_back_o)
   );
 
   // A resend takes the REQ channel ahead of a new fetch, which waits a cycle.

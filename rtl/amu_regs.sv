@@ -23,7 +23,7 @@ module amu_regs
     input  amu_err_evt_t                  err_evt_i,
     input  logic                          proto_err_i,
     input  logic                          idle_i,
-    input  logic                          drain_done_i,
+    input  logic                          drain_empty_i,    // every drain condition holds
     output backoff_t                      retry_backoff_o,
     output logic                          drain_o,
     output logic                          idle_gate_en_o,
@@ -46,6 +46,7 @@ module amu_regs
   // STATE
   logic                          ready_q;
   logic                          drain_q;
+  logic                          drain_done_q;
   logic                          idle_gate_en_q;
   backoff_t                      backoff_q;
   err_bits_t                     err_status_q;
@@ -75,7 +76,7 @@ module amu_regs
       REG_ID: rdata = AMU_ID_VALUE;
       REG_FEATURE: rdata = APB_DATA_W'({SYNC_EN, FP_EN});
       REG_CTRL: rdata = APB_DATA_W'({idle_gate_en_q, drain_q});
-      REG_STATUS: rdata = APB_DATA_W'({idle_i, drain_done_i});
+      REG_STATUS: rdata = APB_DATA_W'({idle_i, drain_done_q});
       REG_RETRY_BACKOFF: rdata = APB_DATA_W'(backoff_q);
       REG_ERR_STATUS: rdata = APB_DATA_W'(err_status_q);
       REG_ERR_IRQ_EN: rdata = APB_DATA_W'(err_irq_en_q);
@@ -123,6 +124,15 @@ module amu_regs
       if (apb_paddr_i == REG_RETRY_BACKOFF) begin
         backoff_q <= apb_pwdata_i[BACKOFF_W-1:0];
       end
+    end
+  end
+
+  // DRAIN DONE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_done_q <= 1'b0;
+    end else if (drain_q && drain_empty_i) begin
+      drain_done_q <= 1'b1;
     end
   end
 
@@ -215,6 +225,8 @@ module amu_regs
   `AMU_ASSERT(CaptureHasStatus, capture_q.valid |-> (err_status_q != '0))
   `AMU_ASSERT(IrqFollowsStatus, irq_o == |(err_status_q & err_irq_en_q))
   `AMU_ASSERT(DrainSticky, drain_o |=> drain_o)
+  `AMU_ASSERT(DrainDoneSticky, drain_done_q |=> drain_done_q)
+  `AMU_ASSERT(DrainDoneAfterDrain, drain_done_q |-> drain_q)
   `AMU_ASSERT_KNOWN(IrqKnown, irq_o)
   `AMU_ASSERT_KNOWN(PreadyKnown, apb_pready_o)
 

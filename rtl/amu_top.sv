@@ -92,14 +92,16 @@ module amu_top
   assign fab_link_up_o  = fab_link_up_q;
   assign home_link_up_o = home_link_up_q;
 
+  // DRAIN
+  // CTRL.DRAIN, sticky until reset. It stops request credits, makes the
+  // evictor give back every idle line, and wakes the monitor keys.
+  logic           drain;
+
   // INGRESS
   logic           dec_valid;
   amu_dec_req_t   dec_req;
   logic           dec_ready;
-  // The drain is not built, so the ingress credit count is not watched.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic           credits_home;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   amu_fail_line_t fail_line;
 
@@ -117,7 +119,7 @@ module amu_top
       .dec_req_o       (dec_req),
       .dec_ready_i     (dec_ready),
       .fail_line_i     (fail_line),
-      .drain_i         (1'b0),
+      .drain_i         (drain),
       .credits_home_o  (credits_home)
   );
 
@@ -192,7 +194,7 @@ module amu_top
       .wb_ack_i         (wb_ack),
       .keyed_i          ('0),
       .release_o        (line_release),
-      .drain_i          (1'b0),
+      .drain_i          (drain),
       .snp_lookup_i     (snp_lookup),
       .snp_busy_o       (snp_busy),
       .snp_query_slot_o (snp_query_slot),
@@ -301,6 +303,7 @@ module amu_top
   backoff_t retry_backoff;
   logic     proto_err;
   logic     coh_idle;
+  logic     home_credits_back;
 
   amu_coh_req #(
       .LINES      (LINES),
@@ -355,22 +358,28 @@ module amu_top
       .home_snp_credit_o (home_snp_credit_o),
       .retry_backoff_i   (retry_backoff),
       .proto_err_o       (proto_err),
-      .idle_o            (coh_idle)
+      .idle_o            (coh_idle),
+      .credits_back_o    (home_credits_back)
   );
 
   // REGISTERS
-  // STATUS.IDLE means no request anywhere in the unit and no line held.
+  // STATUS.IDLE means no request in the unit and no line in transfer. Held
+  // lines do not count.
   logic idle;
+  logic drain_empty;
   // Outputs of features not built yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic drain;
   logic idle_gate_en;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign idle = !dec_valid && table_empty && !lines_busy && !lines_held && coh_idle;
+  assign idle = !dec_valid && table_empty && !lines_busy && coh_idle;
 
-  // The drain and the power control are not built, so DRAIN, DRAIN_DONE and
-  // IDLE_GATE_EN have no effect.
+  // The drain is done once every request credit is back and the FIFO empty,
+  // every request answered, every line given back and every home credit back.
+  assign drain_empty = credits_home && table_empty && !lines_busy && !lines_held && coh_idle
+      && home_credits_back;
+
+  // The power control is not built, so IDLE_GATE_EN has no effect.
   amu_regs #(
       .FP_EN  (FP_EN),
       .SYNC_EN(SYNC_EN)
@@ -390,7 +399,7 @@ module amu_top
       .err_evt_i      (err_evt),
       .proto_err_i    (proto_err),
       .idle_i         (idle),
-      .drain_done_i   (1'b0),
+      .drain_empty_i  (drain_empty),
       .retry_backoff_o(retry_backoff),
       .drain_o        (drain),
       .idle_gate_en_o (idle_gate_en),

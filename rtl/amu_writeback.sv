@@ -24,7 +24,8 @@ module amu_writeback
     input logic ack_valid_i,  // WbAck beat taken on an RSP credit
     input home_id_t ack_id_i,
     output logic ack_hit_o,  // names a writeback already sent, whose id is freed
-    output logic idle_o
+    output logic idle_o,
+    output logic credits_back_o  // every WB credit is back with us
 );
 
   localparam int unsigned COUNT_W = $clog2(WB_IDS + 1);
@@ -141,7 +142,8 @@ module amu_writeback
       .link_up_i  (link_up_i),
       .credit_i   (home_wb_credit_i),
       .spend_i    (serve),
-      .available_o(credit_available)
+      .available_o(credit_available),
+      .all_back_o (credits_back_o)
   );
 
   assign victim_taken = victim_req_valid_q && victim_gnt_i;
