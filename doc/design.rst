@@ -457,8 +457,13 @@ Types are from amu_pkg. Every unit also has ``clk_i`` and ``rst_ni``.
 
    * - unit
      - ports
+   * - amu_apb_port
+     - APB4 slave. Completes every transfer once the reset has released and
+       registers PRDATA and PSLVERR from the bank's rdata_o and mapped_o.
+       ready_o and pending_o (a transfer waits for its access cycle) out.
    * - amu_regs
-     - APB4 slave, err_evt_i, proto_err_i, idle_i, drain_done_i in.
+     - APB4 address, control and write data, apb_ready_i, err_evt_i,
+       proto_err_i, idle_i, drain_empty_i in. rdata_o, mapped_o,
        retry_backoff_o, drain_o, idle_gate_en_o, irq_o out.
    * - amu_line_store
      - rd_en_i, rd_slot_i, rd_bank_en_i, rd_data_o (one cycle, old data on a

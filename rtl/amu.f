@@ -18,5 +18,6 @@ rtl/amu_fetch_slots.sv
 rtl/amu_writeback.sv
 rtl/amu_snoop_queue.sv
 rtl/amu_coh_req.sv
+rtl/amu_apb_port.sv
 rtl/amu_regs.sv
 rtl/amu_top.sv

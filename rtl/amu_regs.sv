@@ -1,4 +1,4 @@
-// APB4 configuration, status and error registers.
+// APB4 configuration, status and error registers behind the always-on APB port.
 module amu_regs
   import amu_pkg::*;
 #(
@@ -11,15 +11,16 @@ module amu_regs
     input  logic                          apb_psel_i,
     input  logic                          apb_penable_i,
     input  logic                          apb_pwrite_i,
-    input  logic         [APB_DATA_W-1:0] apb_pwdata_i,
-    // Every write is a full word and no access is refused by protection.
+    // Every write is a full word and no access is refused by protection. No
+    // field reaches the top bits of the write data.
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [APB_DATA_W-1:0] apb_pwdata_i,
     input  logic         [           3:0] apb_pstrb_i,
     input  logic         [           2:0] apb_pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         [APB_DATA_W-1:0] apb_prdata_o,
-    output logic                          apb_pready_o,
-    output logic                          apb_pslverr_o,
+    input  logic                          apb_ready_i,      // from the APB port
+    output logic         [APB_DATA_W-1:0] rdata_o,
+    output logic                          mapped_o,
     input  amu_err_evt_t                  err_evt_i,
     input  logic                          proto_err_i,
     input  logic                          idle_i,
@@ -44,7 +45,6 @@ module amu_regs
   } err_capture_t;
 
   // STATE
-  logic                          ready_q;
   logic                          drain_q;
   logic                          drain_done_q;
   logic                          idle_gate_en_q;
@@ -56,8 +56,6 @@ module amu_regs
   err_capture_t                  capture_q;
   err_capture_t                  capture_d;
   logic                          irq_q;
-  logic         [APB_DATA_W-1:0] rdata_q;
-  logic                          slverr_q;
 
   // ACCESS DECODE
   // A transfer completes in its first access cycle once the reset has released.
@@ -66,7 +64,7 @@ module amu_regs
   logic                          mapped;
   logic         [APB_DATA_W-1:0] rdata;
 
-  assign access = apb_psel_i && apb_penable_i && ready_q;
+  assign access = apb_psel_i && apb_penable_i && apb_ready_i;
   assign write  = access && apb_pwrite_i;
 
   always_comb begin
@@ -87,28 +85,8 @@ module amu_regs
     endcase
   end
 
-  // Read data and PSLVERR are registered while the transfer waits for its
-  // access cycle, and are zero outside a transfer.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q  <= 1'b0;
-      rdata_q  <= '0;
-      slverr_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-      if (apb_psel_i && !access) begin
-        rdata_q  <= apb_pwrite_i ? '0 : rdata;
-        slverr_q <= !mapped;
-      end else begin
-        rdata_q  <= '0;
-        slverr_q <= 1'b0;
-      end
-    end
-  end
-
-  assign apb_prdata_o  = rdata_q;
-  assign apb_pready_o  = ready_q;
-  assign apb_pslverr_o = slverr_q;
+  assign rdata_o  = rdata;
+  assign mapped_o = mapped;
 
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,24 +181,7 @@ module amu_regs
   assign irq_o = irq_q;
 
   // ASSERTIONS
-  // APB4 master rules
-  `AMU_ASSERT_KNOWN(PselKnown, apb_psel_i)
-  `AMU_ASSERT(ControlKnown, apb_psel_i |-> !$isunknown({apb_penable_i, apb_pwrite_i, apb_paddr_i}))
-  `AMU_ASSERT(WdataKnown, apb_psel_i && apb_pwrite_i |-> !$isunknown(apb_pwdata_i))
-  `AMU_ASSERT(EnableNeedsSelect, apb_penable_i |-> apb_psel_i)
-  `AMU_ASSERT(SetupThenAccess, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
-  `AMU_ASSERT(AccessAfterSetup, apb_psel_i && apb_penable_i |-> $past(apb_psel_i))
-  `AMU_ASSERT(EnableDropsAfterAccess,
-              apb_psel_i && apb_penable_i && apb_pready_o |=> !apb_penable_i)
-  // Address, direction and write data hold from setup to the end of the access.
-  logic open_transfer;
-  assign open_transfer = apb_psel_i && !(apb_penable_i && apb_pready_o);
-  `AMU_ASSERT(AddrStable, open_transfer |=> $stable(apb_paddr_i))
-  `AMU_ASSERT(WriteStable, open_transfer |=> $stable(apb_pwrite_i))
-  `AMU_ASSERT(WdataStable, open_transfer && apb_pwrite_i |=> $stable(apb_pwdata_i))
-
   // Register invariants
-  `AMU_ASSERT(ReadyStaysHigh, apb_pready_o |=> apb_pready_o)
   `AMU_ASSERT(ErrEventIsError, err_evt_i.valid |-> |err_set[ERR_BIT_FETCH:ERR_BIT_OPCODE])
   `AMU_ASSERT(CaptureHasStatus, capture_q.valid |-> (err_status_q != '0))
   `AMU_ASSERT(IrqFollowsStatus, irq_o == |(err_status_q & err_irq_en_q))
@@ -228,9 +189,8 @@ module amu_regs
   `AMU_ASSERT(DrainDoneSticky, drain_done_q |=> drain_done_q)
   `AMU_ASSERT(DrainDoneAfterDrain, drain_done_q |-> drain_q)
   `AMU_ASSERT_KNOWN(IrqKnown, irq_o)
-  `AMU_ASSERT_KNOWN(PreadyKnown, apb_pready_o)
 
   `AMU_COVER(ErrorWithClear, err_evt_i.valid && (err_clear != '0))
-  `AMU_COVER(SlaveError, apb_pslverr_o && apb_psel_i && apb_penable_i)
+  `AMU_COVER(SlaveError, access && !mapped)
 
 endmodule

@@ -379,6 +379,32 @@ module amu_top
   assign drain_empty = credits_home && table_empty && !lines_busy && !lines_held && coh_idle
       && home_credits_back;
 
+  // The APB port completes every transfer and registers its read data, so the
+  // register bank behind it is only clocked for accesses and events.
+  logic                  apb_ready;
+  logic [APB_DATA_W-1:0] reg_rdata;
+  logic                  reg_mapped;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  apb_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  amu_apb_port u_apb_port (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .apb_paddr_i  (apb_paddr_i),
+      .apb_pwdata_i (apb_pwdata_i),
+      .apb_psel_i   (apb_psel_i),
+      .apb_penable_i(apb_penable_i),
+      .apb_pwrite_i (apb_pwrite_i),
+      .apb_prdata_o (apb_prdata_o),
+      .apb_pready_o (apb_pready_o),
+      .apb_pslverr_o(apb_pslverr_o),
+      .rdata_i      (reg_rdata),
+      .mapped_i     (reg_mapped),
+      .ready_o      (apb_ready),
+      .pending_o    (apb_pending)
+  );
+
   // The power control is not built, so IDLE_GATE_EN has no effect.
   amu_regs #(
       .FP_EN  (FP_EN),
@@ -393,9 +419,9 @@ module amu_top
       .apb_pwdata_i   (apb_pwdata_i),
       .apb_pstrb_i    (apb_pstrb_i),
       .apb_pprot_i    (apb_pprot_i),
-      .apb_prdata_o   (apb_prdata_o),
-      .apb_pready_o   (apb_pready_o),
-      .apb_pslverr_o  (apb_pslverr_o),
+      .apb_ready_i    (apb_ready),
+      .rdata_o        (reg_rdata),
+      .mapped_o       (reg_mapped),
       .err_evt_i      (err_evt),
       .proto_err_i    (proto_err),
       .idle_i         (idle),

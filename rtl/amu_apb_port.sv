@@ -1,0 +1,84 @@
+// Always-on APB4 transfer control with the registered read data and slave error.
+module amu_apb_port
+  import amu_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    // Address and write data are only checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [APB_ADDR_W-1:0] apb_paddr_i,
+    input  logic [APB_DATA_W-1:0] apb_pwdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  apb_psel_i,
+    input  logic                  apb_penable_i,
+    input  logic                  apb_pwrite_i,
+    output logic [APB_DATA_W-1:0] apb_prdata_o,
+    output logic                  apb_pready_o,
+    output logic                  apb_pslverr_o,
+    input  logic [APB_DATA_W-1:0] rdata_i,        // register selected by PADDR
+    input  logic                  mapped_i,
+    output logic                  ready_o,        // reset released, transfers complete
+    output logic                  pending_o       // a transfer waits for its access cycle
+);
+
+  `include "amu_assert.svh"
+
+  logic                  ready_q;
+  logic                  pending_q;
+  logic [APB_DATA_W-1:0] rdata_q;
+  logic                  slverr_q;
+  logic                  access;
+
+  assign access = apb_psel_i && apb_penable_i && ready_q;
+
+  // READ DATA AND ERROR
+  // Read data and PSLVERR are registered while the transfer waits for its
+  // access cycle, and are zero outside a transfer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q   <= 1'b0;
+      pending_q <= 1'b0;
+      rdata_q   <= '0;
+      slverr_q  <= 1'b0;
+    end else begin
+      ready_q   <= 1'b1;
+      pending_q <= apb_psel_i && !access;
+      if (apb_psel_i && !access) begin
+        rdata_q  <= apb_pwrite_i ? '0 : rdata_i;
+        slverr_q <= !mapped_i;
+      end else begin
+        rdata_q  <= '0;
+        slverr_q <= 1'b0;
+      end
+    end
+  end
+
+  assign apb_prdata_o  = rdata_q;
+  assign apb_pready_o  = ready_q;
+  assign apb_pslverr_o = slverr_q;
+  assign ready_o       = ready_q;
+  assign pending_o     = pending_q;
+
+  // ASSERTIONS
+  // APB4 master rules
+  `AMU_ASSERT_KNOWN(PselKnown, apb_psel_i)
+  `AMU_ASSERT(ControlKnown, apb_psel_i |-> !$isunknown({apb_penable_i, apb_pwrite_i, apb_paddr_i}))
+  `AMU_ASSERT(WdataKnown, apb_psel_i && apb_pwrite_i |-> !$isunknown(apb_pwdata_i))
+  `AMU_ASSERT(EnableNeedsSelect, apb_penable_i |-> apb_psel_i)
+  `AMU_ASSERT(SetupThenAccess, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
+  `AMU_ASSERT(AccessAfterSetup, apb_psel_i && apb_penable_i |-> $past(apb_psel_i))
+  `AMU_ASSERT(EnableDropsAfterAccess, access |=> !apb_penable_i)
+  // Address, direction and write data hold from setup to the end of the access.
+  logic open_transfer;
+  assign open_transfer = apb_psel_i && !access;
+  `AMU_ASSERT(AddrStable, open_transfer |=> $stable(apb_paddr_i))
+  `AMU_ASSERT(WriteStable, open_transfer |=> $stable(apb_pwrite_i))
+  `AMU_ASSERT(WdataStable, open_transfer && apb_pwrite_i |=> $stable(apb_pwdata_i))
+
+  // Port invariants
+  `AMU_ASSERT(ReadyStaysHigh, apb_pready_o |=> apb_pready_o)
+  `AMU_ASSERT(AccessWasPending, access |-> pending_q)
+  `AMU_ASSERT_KNOWN(PreadyKnown, apb_pready_o)
+  `AMU_ASSERT_KNOWN(PslverrKnown, apb_pslverr_o)
+
+endmodule
