@@ -44,9 +44,12 @@ Units
    * - amu_pkg
      - types, opcodes, status codes, flit structs, default sizes
      - none
+   * - amu_ports
+     - always-on link-up, credit counters, request and snoop front buffers
+     - counters, FIFO head, snoop capture
    * - amu_ingress
-     - request credits, ingress FIFO, decode and error classification
-     - FIFO of 8 flits
+     - ingress FIFO behind the head, decode and error classification
+     - 7 flits
    * - amu_line_dir
      - tag CAM, line states, chain head and tail per line, free-slot pool,
        pins, evictor
@@ -75,6 +78,9 @@ Units
    * - amu_power_ctrl
      - quiet counters, clock enable per unit, wake
      - counters
+   * - amu_apb_port
+     - always-on APB transfer control, read data and PSLVERR registers
+     - read data
    * - amu_regs
      - APB4 registers, error capture, interrupt
      - configuration, error state
@@ -259,11 +265,83 @@ Synchronization engine and power
 - Waiters are request table entries linked per key through the chain next
   pointers. At most 96 are parked, so 32 entries stay free for other requests
   and wakes.
-- The always-on part is the port valid and credit logic, the front buffers
-  of the request and snoop channels, the APB select decode and
-  amu_power_ctrl. Every other unit has its own amu_clock_gate, enabled from
-  the front buffer's registered valid in the cycle its first input arrives,
-  and for 32 quiet cycles after its last work.
+
+Power
+~~~~~
+
+The always-on part is small. amu_ports holds link-up, every credit counter
+and the front buffers, which are the head register of the ingress FIFO and
+the snoop capture register. amu_apb_port completes APB transfers and
+registers the read data. With amu_reset_sync and amu_power_ctrl these are
+the only instances on ``clk_i``. Every other instance directly under amu_top
+runs on the clock of one amu_clock_gate (``g_gate[i].u_clock_gate``), and
+no flop sits in amu_top itself.
+
+amu_power_ctrl gives each unit one enable bit (``unit_en_o``, indexed by
+``amu_unit_e``). A unit is enabled in every cycle in which it has work and
+for 32 quiet cycles after. Work is taken only from registered state, so it
+rises from the front buffer's valid in the cycle after a flit arrives, which
+is the cycle its first stage runs. A hit from full idle is answered in 6
+cycles and the snoop path gains no cycle. CTRL.IDLE_GATE_EN = 0 holds every
+enable on. The quiet counters reset full, so every unit is clocked through
+a reset and for 32 cycles after it.
+
+.. list-table:: Gated units
+   :header-rows: 1
+   :widths: 16 8 22 54
+
+   * - unit
+     - enable
+     - instances
+     - work
+   * - ingress back end
+     - 0
+     - u_ingress
+     - request front buffer valid
+   * - line directory
+     - 1
+     - u_line_dir
+     - core work (below)
+   * - request table
+     - 2
+     - u_req_table (with u_rsp_send)
+     - request front buffer valid, an entry in use, or the directory busy
+       (I2 held, a line Fetching, Filling or Evicting)
+   * - exec
+     - 3
+     - u_exec (with the FP adder when built)
+     - core work
+   * - line store
+     - 4
+     - u_line_store
+     - core work
+   * - coherent requester
+     - 5
+     - u_coh_req
+     - core work
+   * - registers
+     - 6
+     - u_regs
+     - an APB transfer waiting for its access cycle, an error response on
+       the port, a protocol error pulse, or the drain about to finish
+
+Core work is any of: the request front buffer valid, a snoop in the capture
+register or in a directory tracker, an entry in use, the directory busy, the
+coherent requester not idle (a fetch slot or writeback id in use, a GrantAck
+queued, a Grant event or an SRSP flit), or a drain with lines still held.
+Parked waits and held lines are not work, because their wake arrives as
+traffic. An op leaves exec and the line store at most 3 cycles after its
+entry is freed, which the quiet cycles cover.
+
+A flit, credit or APB transfer that arrives while a unit is gated is never
+lost. Credits are counted in amu_ports, a request or snoop waits in its
+front buffer and the APB port holds the transfer, and each of them raises
+the enable for the next edge. A GNT or RSP beat cannot answer anything
+while the coherent requester is gated, so amu_ports counts it as a protocol
+error. amu_top checks in simulation that no gated unit sees an input event.
+
+Each outbound credit counter also keeps the largest count it has held since
+link-up, which the drain takes as the peer's full count.
 
 Unit interfaces
 ---------------
@@ -278,30 +356,30 @@ Types are from amu_pkg. Every unit also has ``clk_i`` and ``rst_ni``.
      - dir
      - type
      - meaning
-   * - link_up_i
+   * - fab_req_flit_i
+     - in
+     - amu_req_flit_t
+     - port flit, written into the tail
+   * - head_valid_i, head_i, head_failed_i
+     - in
+     - amu_req_flit_t
+     - front buffer in amu_ports, the FIFO head
+   * - tail_push_i, tail_pop_i
      - in
      - logic
-     - credits are returned only while high
-   * - fab_req_valid_i, fab_req_flit_i, fab_req_credit_o
-     - in, in, out
-     - amu_req_flit_t
-     - request port
+     - tail moves, decided by amu_ports
+   * - tail_count_o, tail_head_o, tail_head_failed_o
+     - out
+     - req_count_t, amu_req_flit_t
+     - the 7-entry tail behind the head
    * - dec_valid_o, dec_req_o
      - out
      - amu_dec_req_t
      - decoded FIFO head (CREDIT_RETURN never appears)
-   * - dec_ready_i
+   * - fail_line_i
      - in
-     - logic
-     - pop the head this cycle
-   * - drain_i
-     - in
-     - logic
-     - stop returning credits
-   * - credits_home_o
-     - out
-     - logic
-     - all 8 credits back and the FIFO empty
+     - amu_fail_line_t
+     - Grant with error, marks queued requests to its line
 
 .. list-table:: amu_line_dir and amu_req_table, as seen by amu_top
    :header-rows: 1
@@ -347,10 +425,14 @@ Types are from amu_pkg. Every unit also has ``clk_i`` and ``rst_ni``.
      - in
      - amu_wb_ack_evt_t
      - WbAck for a slot
-   * - fab_rsp_valid_o, fab_rsp_flit_o, fab_rsp_credit_i
-     - out, out, in
+   * - fab_rsp_valid_o, fab_rsp_flit_o
+     - out
      - amu_rsp_flit_t
-     - response port, credits start at 0
+     - response port
+   * - rsp_credit_i, rsp_spend_o
+     - in, out
+     - logic
+     - a response credit is held in amu_ports, and one is spent
    * - err_evt_o
      - out
      - amu_err_evt_t
@@ -417,7 +499,7 @@ Types are from amu_pkg. Every unit also has ``clk_i`` and ``rst_ni``.
    * - link_up_i
      - in
      - logic
-     - home credits are returned only while high
+     - GNT data beats are written only while high
    * - fetch_i, grant_o, evict_i, evict_ready_o, wb_ack_o
      - both
      - as the directory
@@ -431,13 +513,25 @@ Types are from amu_pkg. Every unit also has ``clk_i`` and ``rst_ni``.
      - as exec
      - victim reads
    * - home_req_*, home_wb_*, home_srsp_*
-     - out, in (credit)
+     - out
      - home flits
      - REQ, WB, SRSP channels
-   * - home_gnt_*, home_rsp_*, home_snp_*
-     - in, out (credit)
+   * - req_credit_i, wb_credit_i, srsp_credit_i, and their \*_spend_o
+     - in, out
+     - logic
+     - credits held, counted in amu_ports
+   * - home_gnt_valid_i, home_gnt_flit_i, home_rsp_flit_i
+     - in
      - home flits
-     - GNT, RSP, SNP channels
+     - GNT and RSP beats
+   * - gnt_take_i, rsp_take_i, gnt_used_o
+     - in, in, out
+     - logic, gnt_count_t
+     - beats taken on a credit, and GNT credits committed
+   * - snp_lookup_i
+     - in
+     - amu_snp_lookup_t
+     - snoop front buffer in amu_ports
    * - retry_backoff_i
      - in
      - backoff_t
@@ -457,6 +551,16 @@ Types are from amu_pkg. Every unit also has ``clk_i`` and ``rst_ni``.
 
    * - unit
      - ports
+   * - amu_ports
+     - Always-on port logic: link-up, request, response and home credit
+       counters, the request front buffer (the ingress FIFO head), the snoop
+       capture register, and the protocol errors of beats without a credit or
+       while the coherent requester is gated.
+   * - amu_power_ctrl
+     - gate_en_i and work_i in, unit_en_o out, one bit per ``amu_unit_e``.
+   * - amu_clock_gate
+     - clk_i, en_i in, clk_o out. ICGx1_ASAP7_75t_R in synthesis, a latch
+       open while the clock is low and an AND in simulation.
    * - amu_apb_port
      - APB4 slave. Completes every transfer once the reset has released and
        registers PRDATA and PSLVERR from the bank's rdata_o and mapped_o.
@@ -464,7 +568,7 @@ Types are from amu_pkg. Every unit also has ``clk_i`` and ``rst_ni``.
    * - amu_regs
      - APB4 address, control and write data, apb_ready_i, err_evt_i,
        proto_err_i, idle_i, drain_empty_i in. rdata_o, mapped_o,
-       retry_backoff_o, drain_o, idle_gate_en_o, irq_o out.
+       retry_backoff_o, drain_o, drain_done_o, idle_gate_en_o, irq_o out.
    * - amu_line_store
      - rd_en_i, rd_slot_i, rd_bank_en_i, rd_data_o (one cycle, old data on a
        same-address write), wr_en_i, wr_slot_i, wr_lane_en_i, wr_data_i

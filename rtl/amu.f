@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/amu_pkg.sv
 rtl/amu_reset_sync.sv
+rtl/amu_clock_gate.sv
 rtl/amu_ram_1r1w.sv
 rtl/amu_line_store.sv
 rtl/amu_ingress.sv
@@ -18,6 +19,8 @@ rtl/amu_fetch_slots.sv
 rtl/amu_writeback.sv
 rtl/amu_snoop_queue.sv
 rtl/amu_coh_req.sv
+rtl/amu_ports.sv
 rtl/amu_apb_port.sv
+rtl/amu_power_ctrl.sv
 rtl/amu_regs.sv
 rtl/amu_top.sv

@@ -13,7 +13,7 @@ module amu_coh_req
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
-    input  logic                link_up_i,           // home link; credits returned only while high
+    input  logic                link_up_i,          // home link; beats ignored while low
     // LINE DIRECTORY
     input  amu_fetch_req_t      fetch_i,
     output amu_grant_evt_t      grant_o,
@@ -21,15 +21,14 @@ module amu_coh_req
     output logic                evict_ready_o,
     output amu_wb_ack_evt_t     wb_ack_o,
     // SNOOPS
-    output amu_snp_lookup_t     snp_lookup_o,        // looked up in the CAM this cycle
-    input  snp_count_t          snp_busy_i,          // snoops tracked by the directory
+    input  amu_snp_lookup_t     snp_lookup_i,       // looked up in the CAM this cycle
     input  slot_t               snp_query_slot_i,
     output logic                snp_fetch_known_o,
     input  logic                snp_proto_err_i,
-    input  amu_snp_pending_t    snp_pending_i,       // no ReadUnique of these lines
+    input  amu_snp_pending_t    snp_pending_i,      // no ReadUnique of these lines
     input  amu_snp_answer_t     snp_answer_i,
-    output logic                srsp_credit_o,       // a snoop answer may take an SRSP credit
-    output logic                srsp_flit_free_o,    // SnpResp may take the SRSP flit
+    output logic                srsp_credit_o,      // a snoop answer may take an SRSP credit
+    output logic                srsp_flit_free_o,   // SnpResp may take the SRSP flit
     input  amu_snp_read_t       snp_read_i,
     output logic                snp_read_gnt_o,
     // FILL BUFFER READS FROM EXEC
@@ -44,36 +43,30 @@ module amu_coh_req
     input  logic                victim_gnt_i,
     input  amu_victim_data_t    victim_data_i,
     // HOME PORT
+    // Credits are counted by the always-on port logic.
     output logic                home_req_valid_o,
     output amu_home_req_flit_t  home_req_flit_o,
-    input  logic                home_req_credit_i,
+    input  logic                req_credit_i,
+    output logic                req_spend_o,
     output logic                home_wb_valid_o,
     output amu_home_wb_flit_t   home_wb_flit_o,
-    input  logic                home_wb_credit_i,
+    input  logic                wb_credit_i,
+    output logic                wb_spend_o,
     output logic                home_srsp_valid_o,
     output amu_home_srsp_flit_t home_srsp_flit_o,
-    input  logic                home_srsp_credit_i,
+    input  logic                srsp_credit_i,
+    output logic                srsp_spend_o,
     input  logic                home_gnt_valid_i,
     input  amu_home_gnt_flit_t  home_gnt_flit_i,
-    output logic                home_gnt_credit_o,
-    input  logic                home_rsp_valid_i,
+    input  logic                gnt_take_i,         // beat taken on a GNT credit
+    output gnt_count_t          gnt_used_o,
     input  amu_home_rsp_flit_t  home_rsp_flit_i,
-    output logic                home_rsp_credit_o,
-    input  logic                home_snp_valid_i,
-    input  amu_home_snp_flit_t  home_snp_flit_i,
-    output logic                home_snp_credit_o,
+    input  logic                rsp_take_i,         // beat taken on an RSP credit
     // CONFIGURATION AND STATUS
     input  backoff_t            retry_backoff_i,
-    output logic                proto_err_o,         // one-cycle pulse per protocol error
-    output logic                idle_o,
-    output logic                credits_back_o       // every REQ, WB and SRSP credit is back
+    output logic                proto_err_o,        // one-cycle pulse per protocol error
+    output logic                idle_o
 );
-
-  localparam int unsigned GNT_COUNT_W = $clog2(GNT_CREDITS + 1);
-  localparam int unsigned RSP_COUNT_W = $clog2(HRSP_CREDITS + 1);
-
-  typedef logic [GNT_COUNT_W-1:0] gnt_count_t;
-  typedef logic [RSP_COUNT_W-1:0] rsp_count_t;
 
   typedef struct packed {
     fetch_id_t  id;
@@ -81,15 +74,8 @@ module amu_coh_req
   } ack_entry_t;
 
   // GNT CHANNEL
-  gnt_count_t                          gnt_held_q;  // credits the home holds for GNT
-  gnt_count_t                          gnt_held_d;
-  gnt_count_t                          gnt_used;
-  logic                [GNT_COUNT_W:0] gnt_committed;
-  logic                                gnt_credit_d;
-  logic                                gnt_credit_q;
   logic                                gnt_beat;
   logic                                gnt_take;
-  logic                                gnt_overrun;
   logic                                gnt_hit;
   logic                                gnt_accept;
   logic                                gnt_stray;
@@ -126,17 +112,9 @@ module amu_coh_req
   amu_victim_req_t                     wb_victim_req;
   logic                                wb_victim_gnt;
   amu_victim_data_t                    wb_victim_data;
-  logic                                snp_overrun;
-  logic                                snp_idle;
 
-  // RSP AND SNP CHANNELS
-  rsp_count_t                          rsp_held_q;  // credits the home holds for RSP
-  rsp_count_t                          rsp_held_d;
-  logic                                rsp_credit_d;
-  logic                                rsp_credit_q;
-  logic                                rsp_beat;
+  // RSP CHANNEL
   logic                                rsp_take;
-  logic                                rsp_overrun;
   logic                                rsp_retry;
   logic                                retry_hit;
   logic                                retry_stray;
@@ -148,46 +126,42 @@ module amu_coh_req
   // UNIT STATUS
   logic                                fetch_idle;
   logic                                wb_idle;
-  logic                                req_credits_back;
-  logic                                wb_credits_back;
-  logic                                srsp_credits_back;
 
   // FETCH SLOTS
   amu_fetch_slots #(
       .LINES      (LINES),
       .FETCH_SLOTS(FETCH_SLOTS)
   ) u_fetch_slots (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .link_up_i        (link_up_i),
-      .fetch_i          (fetch_i),
-      .home_req_valid_o (home_req_valid_o),
-      .home_req_flit_o  (home_req_flit_o),
-      .home_req_credit_i(home_req_credit_i),
-      .gnt_valid_i      (gnt_take),
-      .gnt_id_i         (home_gnt_flit_i.id),
-      .gnt_hit_o        (gnt_hit),
-      .gnt_slot_o       (gnt_slot),
-      .gnt_line_addr_o  (gnt_line_addr),
-      .retry_valid_i    (rsp_retry),
-      .retry_id_i       (home_rsp_flit_i.id),
-      .retry_hit_o      (retry_hit),
-      .retry_backoff_i  (retry_backoff_i),
-      .query_slot_i     (snp_query_slot_i),
-      .snp_captured_i   (snp_lookup_o),
-      .snp_pending_i    (snp_pending_i),
-      .query_known_o    (snp_fetch_known_o),
-      .idle_o           (fetch_idle),
-      .credits_back_o   (req_credits_back)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fetch_i         (fetch_i),
+      .home_req_valid_o(home_req_valid_o),
+      .home_req_flit_o (home_req_flit_o),
+      .req_credit_i    (req_credit_i),
+      .req_spend_o     (req_spend_o),
+      .gnt_valid_i     (gnt_take),
+      .gnt_id_i        (home_gnt_flit_i.id),
+      .gnt_hit_o       (gnt_hit),
+      .gnt_slot_o      (gnt_slot),
+      .gnt_line_addr_o (gnt_line_addr),
+      .retry_valid_i   (rsp_retry),
+      .retry_id_i      (home_rsp_flit_i.id),
+      .retry_hit_o     (retry_hit),
+      .retry_backoff_i (retry_backoff_i),
+      .query_slot_i    (snp_query_slot_i),
+      .snp_captured_i  (snp_lookup_i),
+      .snp_pending_i   (snp_pending_i),
+      .query_known_o   (snp_fetch_known_o),
+      .idle_o          (fetch_idle)
   );
 
   // GRANT
-  // A beat that arrives while the home holds no GNT credit is refused.
-  assign gnt_beat = link_up_i && home_gnt_valid_i;
-  assign gnt_take = gnt_beat && gnt_held_q != '0;
-  assign gnt_overrun = gnt_beat && gnt_held_q == '0;
+  // A beat that arrives while the home holds no GNT credit is refused by the
+  // port logic.
+  assign gnt_beat   = link_up_i && home_gnt_valid_i;
+  assign gnt_take   = gnt_take_i;
   assign gnt_accept = gnt_take && gnt_hit;
-  assign gnt_stray = gnt_take && !gnt_hit;
+  assign gnt_stray  = gnt_take && !gnt_hit;
 
   always_comb begin
     fill_free_idx = '0;
@@ -235,32 +209,10 @@ module amu_coh_req
   assign fill_line_o = fill_q[fill_line_idx_i];
 
   // GNT CREDITS
-  // A GNT credit stands for a fill buffer entry and a GrantAck queue entry,
-  // so it is returned once both are free. A Grant with error holds only the
-  // GrantAck entry.
+  // A GNT credit stands for a fill buffer entry and a GrantAck queue entry.
+  // A Grant with error holds only the GrantAck entry.
   assign fill_count = gnt_count_t'($countones(fill_busy_q));
-  assign gnt_used = (fill_count > ack_count) ? fill_count : ack_count;
-  assign gnt_committed = {1'b0, gnt_held_q} + {1'b0, gnt_used};
-  assign gnt_credit_d = link_up_i && gnt_committed < (GNT_COUNT_W + 1)'(GNT_CREDITS);
-
-  always_comb begin
-    gnt_held_d = gnt_held_q + gnt_count_t'(gnt_credit_d) - gnt_count_t'(gnt_take);
-    if (!link_up_i) begin
-      gnt_held_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gnt_held_q   <= '0;
-      gnt_credit_q <= 1'b0;
-    end else begin
-      gnt_held_q   <= gnt_held_d;
-      gnt_credit_q <= gnt_credit_d;
-    end
-  end
-
-  assign home_gnt_credit_o = gnt_credit_q;
+  assign gnt_used_o = (fill_count > ack_count) ? fill_count : ack_count;
 
   // GRANTACK QUEUE
   // Every accepted Grant, with or without error, is acknowledged in order.
@@ -287,15 +239,8 @@ module amu_coh_req
   // Snoop answers go ahead of GrantAcks. SnpRespData takes its credit when
   // its line read is set up and takes the flit register in the cycle the
   // line arrives, so nothing else loads the flit in that cycle.
-  amu_coh_credit u_srsp_credit (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .link_up_i  (link_up_i),
-      .credit_i   (home_srsp_credit_i),
-      .spend_i    (srsp_spend),
-      .available_o(srsp_credit_available),
-      .all_back_o (srsp_credits_back)
-  );
+  assign srsp_credit_available = srsp_credit_i;
+  assign srsp_spend_o = srsp_spend;
 
   assign snp_plain = snp_answer_i.valid && !snp_answer_i.data;
   assign ack_send = !ack_empty && srsp_credit_available && !snp_answer_i.valid && !snp_flight_q;
@@ -357,100 +302,53 @@ module amu_coh_req
   amu_writeback #(
       .WB_IDS(WB_IDS)
   ) u_writeback (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .link_up_i       (link_up_i),
-      .evict_i         (evict_i),
-      .evict_ready_o   (evict_ready_o),
-      .wb_ack_o        (wb_ack_o),
-      .victim_req_o    (wb_victim_req),
-      .victim_gnt_i    (wb_victim_gnt),
-      .victim_data_i   (wb_victim_data),
-      .home_wb_valid_o (home_wb_valid_o),
-      .home_wb_flit_o  (home_wb_flit_o),
-      .home_wb_credit_i(home_wb_credit_i),
-      .ack_valid_i     (wb_ack_beat),
-      .ack_id_i        (home_rsp_flit_i.id),
-      .ack_hit_o       (wb_ack_hit),
-      .idle_o          (wb_idle),
-      .credits_back_o  (wb_credits_back)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .evict_i        (evict_i),
+      .evict_ready_o  (evict_ready_o),
+      .wb_ack_o       (wb_ack_o),
+      .victim_req_o   (wb_victim_req),
+      .victim_gnt_i   (wb_victim_gnt),
+      .victim_data_i  (wb_victim_data),
+      .home_wb_valid_o(home_wb_valid_o),
+      .home_wb_flit_o (home_wb_flit_o),
+      .wb_credit_i    (wb_credit_i),
+      .wb_spend_o     (wb_spend_o),
+      .ack_valid_i    (wb_ack_beat),
+      .ack_id_i       (home_rsp_flit_i.id),
+      .ack_hit_o      (wb_ack_hit),
+      .idle_o         (wb_idle)
   );
 
   // RSP CHANNEL
-  // Every RSP beat is consumed in its own cycle, so its credit is free at once.
-  assign rsp_beat = link_up_i && home_rsp_valid_i;
-  assign rsp_take = rsp_beat && rsp_held_q != '0;
-  assign rsp_overrun = rsp_beat && rsp_held_q == '0;
+  assign rsp_take = rsp_take_i;
   assign wb_ack_beat = rsp_take && home_rsp_flit_i.kind == HRSP_WB_ACK;
   assign wb_ack_stray = wb_ack_beat && !wb_ack_hit;
 
   assign rsp_retry = rsp_take && home_rsp_flit_i.kind == HRSP_RETRY;
   assign retry_stray = rsp_retry && !retry_hit;
 
-  assign rsp_credit_d = link_up_i && rsp_held_q < rsp_count_t'(HRSP_CREDITS);
-
-  always_comb begin
-    rsp_held_d = rsp_held_q + rsp_count_t'(rsp_credit_d) - rsp_count_t'(rsp_take);
-    if (!link_up_i) begin
-      rsp_held_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_held_q   <= '0;
-      rsp_credit_q <= 1'b0;
-    end else begin
-      rsp_held_q   <= rsp_held_d;
-      rsp_credit_q <= rsp_credit_d;
-    end
-  end
-
-  assign home_rsp_credit_o = rsp_credit_q;
-
-  // SNP CHANNEL
-  amu_snoop_queue u_snoop_queue (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .link_up_i              (link_up_i),
-      .home_snp_valid_i       (home_snp_valid_i),
-      .home_snp_flit_i        (home_snp_flit_i),
-      .home_snp_credit_o      (home_snp_credit_o),
-      .lookup_o               (snp_lookup_o),
-      .tracked_i              (snp_busy_i),
-      .overrun_o              (snp_overrun),
-      .idle_o                 (snp_idle),
-      .srsp_answer_i          (home_srsp_valid_o && home_srsp_flit_o.kind != SRSP_GRANT_ACK),
-      .srsp_line_i            (home_srsp_flit_o.line_addr),
-      .srsp_credit_available_i(srsp_credit_available)
-  );
-
   // PROTOCOL ERRORS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       proto_err_q <= 1'b0;
     end else begin
-      proto_err_q <= gnt_overrun || gnt_stray || rsp_overrun || retry_stray || wb_ack_stray
-                     || snp_overrun || snp_proto_err_i;
+      proto_err_q <= gnt_stray || retry_stray || wb_ack_stray || snp_proto_err_i;
     end
   end
 
   assign proto_err_o = proto_err_q;
 
   // STATUS
-  assign idle_o = fetch_idle && wb_idle && ack_empty && !srsp_valid_q && !grant_q.valid && snp_idle
+  assign idle_o = fetch_idle && wb_idle && ack_empty && !srsp_valid_q && !grant_q.valid
       && !snp_flight_q;
-  assign credits_back_o = req_credits_back && wb_credits_back && srsp_credits_back;
 
   // ASSERTIONS
-  `AMU_ASSERT(a_gnt_held_range, gnt_held_q <= gnt_count_t'(GNT_CREDITS))
-  `AMU_ASSERT(a_gnt_committed_range, gnt_committed <= (GNT_COUNT_W + 1)'(GNT_CREDITS))
   `AMU_ASSERT(a_gnt_fill_room, (gnt_accept && !home_gnt_flit_i.error) |-> fill_free_any)
   `AMU_ASSERT(a_gnt_fill_alloc_onehot, $onehot0(fill_alloc))
   `AMU_ASSERT(a_fill_release_busy, fill_release_i.valid |-> fill_busy_q[fill_release_i.idx])
   `AMU_ASSERT(a_fill_release_not_new, (fill_free & fill_alloc) == '0)
   `AMU_ASSERT(a_ack_room, gnt_accept |-> ack_count < gnt_count_t'(GNT_CREDITS))
-  `AMU_ASSERT(a_rsp_held_range, rsp_held_q <= rsp_count_t'(HRSP_CREDITS))
   `AMU_ASSERT(a_grant_fill_idx, (grant_o.valid && !grant_o.error) |-> fill_busy_q[grant_o.fill_idx])
   `AMU_ASSERT(a_srsp_plain_room, snp_plain |-> srsp_credit_available && !snp_flight_q)
   `AMU_ASSERT(a_srsp_data_credit, snp_answer_i.valid |-> srsp_credit_available)
@@ -458,10 +356,8 @@ module amu_coh_req
   `AMU_ASSERT(a_snp_flight_data, snp_flight_q |-> victim_data_i.valid)
   `AMU_ASSERT(a_snp_read_held, snp_read_i.valid && !snp_read_gnt_o |=> snp_read_i.valid && $stable
                                (snp_read_i.slot))
-  `AMU_ASSERT_KNOWN(a_gnt_valid_known, home_gnt_valid_i)
-  `AMU_ASSERT_KNOWN(a_rsp_valid_known, home_rsp_valid_i)
+  `AMU_ASSERT(a_gnt_take_beat, gnt_take_i |-> gnt_beat)
   `AMU_ASSERT_KNOWN(a_release_known, fill_release_i.valid)
-  `AMU_ASSERT_KNOWN(a_outputs_known, {home_gnt_credit_o, home_rsp_credit_o, home_srsp_valid_o,
-                                      grant_o.valid, proto_err_o, idle_o})
+  `AMU_ASSERT_KNOWN(a_outputs_known, {home_srsp_valid_o, grant_o.valid, proto_err_o, idle_o})
 
 endmodule

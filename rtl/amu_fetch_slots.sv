@@ -12,26 +12,25 @@ module amu_fetch_slots
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
-    input  logic               link_up_i,
     input  amu_fetch_req_t     fetch_i,
     output logic               home_req_valid_o,
     output amu_home_req_flit_t home_req_flit_o,
-    input  logic               home_req_credit_i,
-    input  logic               gnt_valid_i,        // Grant beat taken on a GNT credit
+    input  logic               req_credit_i,      // a REQ credit is held
+    output logic               req_spend_o,
+    input  logic               gnt_valid_i,       // Grant beat taken on a GNT credit
     input  fetch_id_t          gnt_id_i,
-    output logic               gnt_hit_o,          // slot waiting for its Grant, now freed
+    output logic               gnt_hit_o,         // slot waiting for its Grant, now freed
     output slot_t              gnt_slot_o,
     output line_addr_t         gnt_line_addr_o,
-    input  logic               retry_valid_i,      // Retry beat taken on an RSP credit
+    input  logic               retry_valid_i,     // Retry beat taken on an RSP credit
     input  home_id_t           retry_id_i,
-    output logic               retry_hit_o,        // names a slot waiting for its Grant
-    input  backoff_t           retry_backoff_i,    // never 0
+    output logic               retry_hit_o,       // names a slot waiting for its Grant
+    input  backoff_t           retry_backoff_i,   // never 0
     input  slot_t              query_slot_i,
-    input  amu_snp_lookup_t    snp_captured_i,     // snoop looked up this cycle
+    input  amu_snp_lookup_t    snp_captured_i,    // snoop looked up this cycle
     input  amu_snp_pending_t   snp_pending_i,
-    output logic               query_known_o,      // its ReadUnique reached the home first
-    output logic               idle_o,
-    output logic               credits_back_o      // every REQ credit is back with us
+    output logic               query_known_o,     // its ReadUnique reached the home first
+    output logic               idle_o
 );
 
   typedef struct packed {
@@ -137,15 +136,8 @@ module amu_fetch_slots
 
   assign free_any = !(&busy_q);
 
-  amu_coh_credit u_req_credit (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .link_up_i  (link_up_i),
-      .credit_i   (home_req_credit_i),
-      .spend_i    (send),
-      .available_o(credit_available),
-      .all_back_o (credits_back_o)
-  );
+  assign credit_available = req_credit_i;
+  assign req_spend_o = send;
 
   // A resend takes the REQ channel ahead of a new fetch, which waits a cycle.
   // A line with a SnpResp still to go waits, so the two never meet at the

@@ -435,4 +435,24 @@ package amu_pkg;
   localparam int unsigned ERR_BIT_PROTOCOL = 6;
   localparam int unsigned ERR_BITS = 7;
 
+  // POWER
+  // Units behind a clock gate of their own, each with one enable bit. A new
+  // unit takes one line before UNITS.
+  typedef enum int unsigned {
+    UNIT_INGRESS,
+    UNIT_LINE_DIR,
+    UNIT_REQ_TABLE,
+    UNIT_EXEC,
+    UNIT_LINE_STORE,
+    UNIT_COH_REQ,
+    UNIT_REGS,
+    UNITS
+  } amu_unit_e;
+
+  typedef logic [int'(UNITS)-1:0] amu_unit_vec_t;
+
+  // Entries of the ingress FIFO, and GNT credits committed to fill buffers
+  typedef logic [$clog2(REQ_CREDITS + 1)-1:0] req_count_t;
+  typedef logic [$clog2(GNT_CREDITS + 1)-1:0] gnt_count_t;
+
 endpackage

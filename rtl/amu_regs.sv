@@ -27,6 +27,7 @@ module amu_regs
     input  logic                          drain_empty_i,    // every drain condition holds
     output backoff_t                      retry_backoff_o,
     output logic                          drain_o,
+    output logic                          drain_done_o,
     output logic                          idle_gate_en_o,
     output logic                          irq_o
 );
@@ -117,6 +118,7 @@ module amu_regs
   // A backoff of zero behaves as one cycle.
   assign retry_backoff_o = (backoff_q == '0) ? backoff_t'(1) : backoff_q;
   assign drain_o = drain_q;
+  assign drain_done_o = drain_done_q;
   assign idle_gate_en_o = idle_gate_en_q;
 
   // ERROR STATUS

@@ -9,17 +9,16 @@ module amu_req_table
 ) (
     input  logic          clk_i,
     input  logic          rst_ni,
-    input  logic          link_up_i,
     // ALLOCATION
-    output logic          entry_avail_o,     // one entry free
-    output logic          entry_avail2_o,    // two entries free
+    output logic          entry_avail_o,    // one entry free
+    output logic          entry_avail2_o,   // two entries free
     output entry_t        alloc_entry_o,
     input  logic          alloc_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The slot, fill and issue flags of the new entry belong to the line directory.
     input  amu_issue_t    alloc_issue_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          link_i,            // the new entry follows link_prev_i
+    input  logic          link_i,           // the new entry follows link_prev_i
     input  entry_t        link_prev_i,
     // HEAD READ
     input  entry_t        head_entry_i,
@@ -35,9 +34,10 @@ module amu_req_table
     // RESPONSE PORT
     output logic          fab_rsp_valid_o,
     output amu_rsp_flit_t fab_rsp_flit_o,
-    input  logic          fab_rsp_credit_i,
+    input  logic          rsp_credit_i,     // a response credit is held
+    output logic          rsp_spend_o,
     output amu_err_evt_t  err_evt_o,
-    output logic          empty_o            // no entry in use
+    output logic          empty_o           // no entry in use
 );
 
   `include "amu_assert.svh"
@@ -176,16 +176,16 @@ module amu_req_table
   amu_rsp_send #(
       .ENTRIES(ENTRIES)
   ) u_rsp_send (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .link_up_i       (link_up_i),
-      .cpl_i           (cpl_i),
-      .fab_rsp_valid_o (fab_rsp_valid_o),
-      .fab_rsp_flit_o  (fab_rsp_flit_o),
-      .fab_rsp_credit_i(fab_rsp_credit_i),
-      .err_evt_o       (err_evt_o),
-      .free_valid_o    (free_valid),
-      .free_entry_o    (free_entry)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cpl_i          (cpl_i),
+      .fab_rsp_valid_o(fab_rsp_valid_o),
+      .fab_rsp_flit_o (fab_rsp_flit_o),
+      .rsp_credit_i   (rsp_credit_i),
+      .rsp_spend_o    (rsp_spend_o),
+      .err_evt_o      (err_evt_o),
+      .free_valid_o   (free_valid),
+      .free_entry_o   (free_entry)
   );
 
   // ASSERTIONS

@@ -9,13 +9,13 @@ module amu_rsp_send
 ) (
     input  logic          clk_i,
     input  logic          rst_ni,
-    input  logic          link_up_i,
     input  amu_cpl_t      cpl_i,
     output logic          fab_rsp_valid_o,
     output amu_rsp_flit_t fab_rsp_flit_o,
-    input  logic          fab_rsp_credit_i,
+    input  logic          rsp_credit_i,     // a response credit is held, counted always-on
+    output logic          rsp_spend_o,
     output amu_err_evt_t  err_evt_o,
-    output logic          free_valid_o,      // the entry's response leaves the port this cycle
+    output logic          free_valid_o,     // the entry's response leaves the port this cycle
     output entry_t        free_entry_o
 );
 
@@ -32,8 +32,6 @@ module amu_rsp_send
   typedef logic [COUNT_W-1:0] count_t;
 
   // CREDITS
-  credit_t                      credit_q;
-  logic                         credit_gain;
   logic                         credit_spend;
 
   // DONE QUEUE
@@ -61,22 +59,14 @@ module amu_rsp_send
   logic                         pop;
 
   assign done_empty = done_count_q == '0;
-  assign credit_gain = fab_rsp_credit_i && link_up_i;
 
   // A completion goes straight to the output register when nothing is queued
   // ahead of it, so a hit is answered in the cycle after E3.
-  assign direct = cpl_i.valid && done_empty && !read_pending_q && (credit_q != '0);
+  assign direct = cpl_i.valid && done_empty && !read_pending_q && rsp_credit_i;
   assign push = cpl_i.valid && !direct;
-  assign pop = !done_empty && (credit_q != '0);
+  assign pop = !done_empty && rsp_credit_i;
   assign credit_spend = direct || pop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q <= '0;
-    end else begin
-      credit_q <= credit_q + credit_t'(credit_gain) - credit_t'(credit_spend);
-    end
-  end
+  assign rsp_spend_o = credit_spend;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,8 +158,6 @@ module amu_rsp_send
   end
 
   // ASSERTIONS
-  `AMU_ASSERT(CreditNotNegative, credit_spend |-> credit_q != '0)
-  `AMU_ASSERT(CreditNoOverflow, credit_gain && !credit_spend |-> credit_q != '1)
   `AMU_ASSERT(DoneQueueNoOverflow, push |-> (int'(done_count_q) < ENTRIES) || pop)
   `AMU_ASSERT(DoneQueueNoUnderflow, pop |-> !done_empty)
   `AMU_ASSERT(DoneQueueBounded, int'(done_count_q) <= ENTRIES)
@@ -180,6 +168,6 @@ module amu_rsp_send
 
   `AMU_COVER(DirectResponse, direct)
   `AMU_COVER(QueuedResponse, push)
-  `AMU_COVER(NoCreditHeld, cpl_i.valid && credit_q == '0)
+  `AMU_COVER(NoCreditHeld, cpl_i.valid && !rsp_credit_i)
 
 endmodule

@@ -67,10 +67,8 @@ module amu_top
     $error("amu_top SYNC_EN=1: the synchronization engine is not built yet");
   end
 
-  // RESET AND LINK-UP
+  // RESET
   logic rst_n;
-  logic fab_link_up_q;
-  logic home_link_up_q;
 
   amu_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -78,49 +76,137 @@ module amu_top
       .rst_no(rst_n)
   );
 
-  // Both links rise one cycle after the internal reset releases.
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      fab_link_up_q  <= 1'b0;
-      home_link_up_q <= 1'b0;
-    end else begin
-      fab_link_up_q  <= 1'b1;
-      home_link_up_q <= 1'b1;
-    end
-  end
+  // CLOCK GATES
+  // Every unit outside the always-on part runs on its own gated clock. The
+  // power control enables a unit from registered state only, so an enable
+  // is settled long before the latch of its gate closes.
+  amu_unit_vec_t unit_en;
+  amu_unit_vec_t unit_clk;
+  amu_unit_vec_t work;
 
-  assign fab_link_up_o  = fab_link_up_q;
-  assign home_link_up_o = home_link_up_q;
+  for (genvar u = 0; u < UNITS; u++) begin : g_gate
+    amu_clock_gate u_clock_gate (
+        .clk_i(clk_i),
+        .en_i (unit_en[u]),
+        .clk_o(unit_clk[u])
+    );
+  end
 
   // DRAIN
   // CTRL.DRAIN, sticky until reset. It stops request credits, makes the
-  // evictor give back every idle line, and wakes the monitor keys.
-  logic           drain;
+  // evictor give back every idle line, and is the wake of every monitor key
+  // in the sync engine.
+  logic            drain;
+  logic            drain_done;
+
+  // PORTS
+  // Link-up, every credit counter and the request and snoop front buffers
+  // are always on.
+  logic            fab_link_up;
+  logic            home_link_up;
+  logic            head_valid;
+  amu_req_flit_t   head;
+  logic            head_failed;
+  logic            dec_ready;
+  amu_fail_line_t  fail_line;
+  req_count_t      tail_count;
+  amu_req_flit_t   tail_head;
+  logic            tail_head_failed;
+  logic            tail_push;
+  logic            tail_pop;
+  logic            credits_home;
+  logic            rsp_credit;
+  logic            rsp_spend;
+  logic            req_credit;
+  logic            req_spend;
+  logic            wb_credit;
+  logic            wb_spend;
+  logic            srsp_credit_held;
+  logic            srsp_spend;
+  logic            home_credits_back;
+  gnt_count_t      gnt_used;
+  logic            gnt_take;
+  logic            rsp_take;
+  amu_snp_lookup_t snp_lookup;
+  snp_count_t      snp_busy;
+  logic            port_proto_err;
+
+  amu_ports u_ports (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .drain_i            (drain),
+      .coh_en_i           (unit_en[UNIT_COH_REQ]),
+      .fab_link_up_o      (fab_link_up),
+      .home_link_up_o     (home_link_up),
+      .fab_req_valid_i    (fab_req_valid_i),
+      .fab_req_flit_i     (fab_req_flit_i),
+      .fab_req_credit_o   (fab_req_credit_o),
+      .head_valid_o       (head_valid),
+      .head_o             (head),
+      .head_failed_o      (head_failed),
+      .head_pop_i         (dec_ready),
+      .fail_line_i        (fail_line),
+      .tail_count_i       (tail_count),
+      .tail_head_i        (tail_head),
+      .tail_head_failed_i (tail_head_failed),
+      .tail_push_o        (tail_push),
+      .tail_pop_o         (tail_pop),
+      .credits_home_o     (credits_home),
+      .fab_rsp_credit_i   (fab_rsp_credit_i),
+      .rsp_spend_i        (rsp_spend),
+      .rsp_credit_o       (rsp_credit),
+      .home_req_credit_i  (home_req_credit_i),
+      .req_spend_i        (req_spend),
+      .req_credit_o       (req_credit),
+      .home_wb_credit_i   (home_wb_credit_i),
+      .wb_spend_i         (wb_spend),
+      .wb_credit_o        (wb_credit),
+      .home_srsp_credit_i (home_srsp_credit_i),
+      .srsp_spend_i       (srsp_spend),
+      .srsp_credit_o      (srsp_credit_held),
+      .home_credits_back_o(home_credits_back),
+      .home_gnt_valid_i   (home_gnt_valid_i),
+      .home_gnt_credit_o  (home_gnt_credit_o),
+      .gnt_used_i         (gnt_used),
+      .gnt_take_o         (gnt_take),
+      .home_rsp_valid_i   (home_rsp_valid_i),
+      .home_rsp_credit_o  (home_rsp_credit_o),
+      .rsp_take_o         (rsp_take),
+      .home_snp_valid_i   (home_snp_valid_i),
+      .home_snp_flit_i    (home_snp_flit_i),
+      .home_snp_credit_o  (home_snp_credit_o),
+      .snp_lookup_o       (snp_lookup),
+      .snp_tracked_i      (snp_busy),
+      .home_srsp_valid_i  (home_srsp_valid_o),
+      .home_srsp_flit_i   (home_srsp_flit_o),
+      .proto_err_o        (port_proto_err)
+  );
+
+  assign fab_link_up_o  = fab_link_up;
+  assign home_link_up_o = home_link_up;
 
   // INGRESS
-  logic           dec_valid;
-  amu_dec_req_t   dec_req;
-  logic           dec_ready;
-  logic           credits_home;
-
-  amu_fail_line_t fail_line;
+  logic         dec_valid;
+  amu_dec_req_t dec_req;
 
   amu_ingress #(
       .FP_EN  (FP_EN),
       .SYNC_EN(SYNC_EN)
   ) u_ingress (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .link_up_i       (fab_link_up_q),
-      .fab_req_valid_i (fab_req_valid_i),
-      .fab_req_flit_i  (fab_req_flit_i),
-      .fab_req_credit_o(fab_req_credit_o),
-      .dec_valid_o     (dec_valid),
-      .dec_req_o       (dec_req),
-      .dec_ready_i     (dec_ready),
-      .fail_line_i     (fail_line),
-      .drain_i         (drain),
-      .credits_home_o  (credits_home)
+      .clk_i             (unit_clk[UNIT_INGRESS]),
+      .rst_ni            (rst_n),
+      .fab_req_flit_i    (fab_req_flit_i),
+      .head_valid_i      (head_valid),
+      .head_i            (head),
+      .head_failed_i     (head_failed),
+      .tail_push_i       (tail_push),
+      .tail_pop_i        (tail_pop),
+      .tail_count_o      (tail_count),
+      .tail_head_o       (tail_head),
+      .tail_head_failed_o(tail_head_failed),
+      .dec_valid_o       (dec_valid),
+      .dec_req_o         (dec_req),
+      .fail_line_i       (fail_line)
   );
 
   // LINE DIRECTORY AND REQUEST TABLE
@@ -153,8 +239,6 @@ module amu_top
   logic             table_empty;
 
   // Snoops between the directory and the coherent requester
-  amu_snp_lookup_t  snp_lookup;
-  snp_count_t       snp_busy;
   slot_t            snp_query_slot;
   logic             snp_fetch_known;
   logic             snp_proto_err;
@@ -169,7 +253,7 @@ module amu_top
       .LINES          (LINES),
       .EVICT_LOW_WATER(EVICT_LOW_WATER)
   ) u_line_dir (
-      .clk_i            (clk_i),
+      .clk_i            (unit_clk[UNIT_LINE_DIR]),
       .rst_ni           (rst_n),
       .dec_valid_i      (dec_valid),
       .dec_req_i        (dec_req),
@@ -213,27 +297,27 @@ module amu_top
   amu_req_table #(
       .ENTRIES(ENTRIES)
   ) u_req_table (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .link_up_i       (fab_link_up_q),
-      .entry_avail_o   (entry_avail),
-      .entry_avail2_o  (entry_avail2),
-      .alloc_entry_o   (alloc_entry),
-      .alloc_i         (alloc),
-      .alloc_issue_i   (alloc_issue),
-      .link_i          (link),
-      .link_prev_i     (link_prev),
-      .head_entry_i    (head_entry),
-      .head_issue_o    (head_issue),
-      .head_next_o     (head_next),
-      .issue_i         (issue),
-      .payload_o       (payload),
-      .cpl_i           (cpl),
-      .fab_rsp_valid_o (fab_rsp_valid_o),
-      .fab_rsp_flit_o  (fab_rsp_flit_o),
-      .fab_rsp_credit_i(fab_rsp_credit_i),
-      .err_evt_o       (err_evt),
-      .empty_o         (table_empty)
+      .clk_i          (unit_clk[UNIT_REQ_TABLE]),
+      .rst_ni         (rst_n),
+      .entry_avail_o  (entry_avail),
+      .entry_avail2_o (entry_avail2),
+      .alloc_entry_o  (alloc_entry),
+      .alloc_i        (alloc),
+      .alloc_issue_i  (alloc_issue),
+      .link_i         (link),
+      .link_prev_i    (link_prev),
+      .head_entry_i   (head_entry),
+      .head_issue_o   (head_issue),
+      .head_next_o    (head_next),
+      .issue_i        (issue),
+      .payload_o      (payload),
+      .cpl_i          (cpl),
+      .fab_rsp_valid_o(fab_rsp_valid_o),
+      .fab_rsp_flit_o (fab_rsp_flit_o),
+      .rsp_credit_i   (rsp_credit),
+      .rsp_spend_o    (rsp_spend),
+      .err_evt_o      (err_evt),
+      .empty_o        (table_empty)
   );
 
   // EXECUTE AND LINE STORE
@@ -259,7 +343,7 @@ module amu_top
       .FP_EN(FP_EN),
       .LINES(LINES)
   ) u_exec (
-      .clk_i          (clk_i),
+      .clk_i          (unit_clk[UNIT_EXEC]),
       .rst_ni         (rst_n),
       .issue_i        (issue),
       .payload_i      (payload),
@@ -287,7 +371,7 @@ module amu_top
   amu_line_store #(
       .LINES(LINES)
   ) u_line_store (
-      .clk_i       (clk_i),
+      .clk_i       (unit_clk[UNIT_LINE_STORE]),
       .rst_ni      (rst_n),
       .rd_en_i     (ls_rd_en),
       .rd_slot_i   (ls_rd_slot),
@@ -303,76 +387,74 @@ module amu_top
   backoff_t retry_backoff;
   logic     proto_err;
   logic     coh_idle;
-  logic     home_credits_back;
 
   amu_coh_req #(
       .LINES      (LINES),
       .FETCH_SLOTS(FETCH_SLOTS),
       .WB_IDS     (WB_IDS)
   ) u_coh_req (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .link_up_i         (home_link_up_q),
-      .fetch_i           (fetch),
-      .grant_o           (grant),
-      .evict_i           (evict),
-      .evict_ready_o     (evict_ready),
-      .wb_ack_o          (wb_ack),
-      .snp_lookup_o      (snp_lookup),
-      .snp_busy_i        (snp_busy),
-      .snp_query_slot_i  (snp_query_slot),
-      .snp_fetch_known_o (snp_fetch_known),
-      .snp_proto_err_i   (snp_proto_err),
-      .snp_pending_i     (snp_pending),
-      .snp_answer_i      (snp_answer),
-      .srsp_credit_o     (srsp_credit),
-      .srsp_flit_free_o  (srsp_flit_free),
-      .snp_read_i        (snp_read),
-      .snp_read_gnt_o    (snp_read_gnt),
-      .fill_rd_idx_i     (fill_rd_idx),
-      .fill_rd_word_i    (fill_rd_word),
-      .fill_rd_data_o    (fill_rd_data),
-      .fill_line_idx_i   (fill_line_idx),
-      .fill_line_o       (fill_line),
-      .fill_release_i    (fill_release),
-      .victim_req_o      (victim_req),
-      .victim_gnt_i      (victim_gnt),
-      .victim_data_i     (victim_data),
-      .home_req_valid_o  (home_req_valid_o),
-      .home_req_flit_o   (home_req_flit_o),
-      .home_req_credit_i (home_req_credit_i),
-      .home_wb_valid_o   (home_wb_valid_o),
-      .home_wb_flit_o    (home_wb_flit_o),
-      .home_wb_credit_i  (home_wb_credit_i),
-      .home_srsp_valid_o (home_srsp_valid_o),
-      .home_srsp_flit_o  (home_srsp_flit_o),
-      .home_srsp_credit_i(home_srsp_credit_i),
-      .home_gnt_valid_i  (home_gnt_valid_i),
-      .home_gnt_flit_i   (home_gnt_flit_i),
-      .home_gnt_credit_o (home_gnt_credit_o),
-      .home_rsp_valid_i  (home_rsp_valid_i),
-      .home_rsp_flit_i   (home_rsp_flit_i),
-      .home_rsp_credit_o (home_rsp_credit_o),
-      .home_snp_valid_i  (home_snp_valid_i),
-      .home_snp_flit_i   (home_snp_flit_i),
-      .home_snp_credit_o (home_snp_credit_o),
-      .retry_backoff_i   (retry_backoff),
-      .proto_err_o       (proto_err),
-      .idle_o            (coh_idle),
-      .credits_back_o    (home_credits_back)
+      .clk_i            (unit_clk[UNIT_COH_REQ]),
+      .rst_ni           (rst_n),
+      .link_up_i        (home_link_up),
+      .fetch_i          (fetch),
+      .grant_o          (grant),
+      .evict_i          (evict),
+      .evict_ready_o    (evict_ready),
+      .wb_ack_o         (wb_ack),
+      .snp_lookup_i     (snp_lookup),
+      .snp_query_slot_i (snp_query_slot),
+      .snp_fetch_known_o(snp_fetch_known),
+      .snp_proto_err_i  (snp_proto_err),
+      .snp_pending_i    (snp_pending),
+      .snp_answer_i     (snp_answer),
+      .srsp_credit_o    (srsp_credit),
+      .srsp_flit_free_o (srsp_flit_free),
+      .snp_read_i       (snp_read),
+      .snp_read_gnt_o   (snp_read_gnt),
+      .fill_rd_idx_i    (fill_rd_idx),
+      .fill_rd_word_i   (fill_rd_word),
+      .fill_rd_data_o   (fill_rd_data),
+      .fill_line_idx_i  (fill_line_idx),
+      .fill_line_o      (fill_line),
+      .fill_release_i   (fill_release),
+      .victim_req_o     (victim_req),
+      .victim_gnt_i     (victim_gnt),
+      .victim_data_i    (victim_data),
+      .home_req_valid_o (home_req_valid_o),
+      .home_req_flit_o  (home_req_flit_o),
+      .req_credit_i     (req_credit),
+      .req_spend_o      (req_spend),
+      .home_wb_valid_o  (home_wb_valid_o),
+      .home_wb_flit_o   (home_wb_flit_o),
+      .wb_credit_i      (wb_credit),
+      .wb_spend_o       (wb_spend),
+      .home_srsp_valid_o(home_srsp_valid_o),
+      .home_srsp_flit_o (home_srsp_flit_o),
+      .srsp_credit_i    (srsp_credit_held),
+      .srsp_spend_o     (srsp_spend),
+      .home_gnt_valid_i (home_gnt_valid_i),
+      .home_gnt_flit_i  (home_gnt_flit_i),
+      .gnt_take_i       (gnt_take),
+      .gnt_used_o       (gnt_used),
+      .home_rsp_flit_i  (home_rsp_flit_i),
+      .rsp_take_i       (rsp_take),
+      .retry_backoff_i  (retry_backoff),
+      .proto_err_o      (proto_err),
+      .idle_o           (coh_idle)
   );
 
   // REGISTERS
   // STATUS.IDLE means no request in the unit and no line in transfer. Held
   // lines do not count.
-  logic idle;
-  logic drain_empty;
-  // Outputs of features not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic idle_gate_en;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  idle;
+  logic                  drain_empty;
+  logic                  idle_gate_en;
+  logic                  apb_ready;
+  logic                  apb_pending;
+  logic [APB_DATA_W-1:0] reg_rdata;
+  logic                  reg_mapped;
 
-  assign idle = !dec_valid && table_empty && !lines_busy && coh_idle;
+  assign idle = !head_valid && table_empty && !lines_busy && coh_idle;
 
   // The drain is done once every request credit is back and the FIFO empty,
   // every request answered, every line given back and every home credit back.
@@ -381,13 +463,6 @@ module amu_top
 
   // The APB port completes every transfer and registers its read data, so the
   // register bank behind it is only clocked for accesses and events.
-  logic                  apb_ready;
-  logic [APB_DATA_W-1:0] reg_rdata;
-  logic                  reg_mapped;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                  apb_pending;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   amu_apb_port u_apb_port (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -405,12 +480,11 @@ module amu_top
       .pending_o    (apb_pending)
   );
 
-  // The power control is not built, so IDLE_GATE_EN has no effect.
   amu_regs #(
       .FP_EN  (FP_EN),
       .SYNC_EN(SYNC_EN)
   ) u_regs (
-      .clk_i          (clk_i),
+      .clk_i          (unit_clk[UNIT_REGS]),
       .rst_ni         (rst_n),
       .apb_paddr_i    (apb_paddr_i),
       .apb_psel_i     (apb_psel_i),
@@ -423,21 +497,52 @@ module amu_top
       .rdata_o        (reg_rdata),
       .mapped_o       (reg_mapped),
       .err_evt_i      (err_evt),
-      .proto_err_i    (proto_err),
+      .proto_err_i    (proto_err || port_proto_err),
       .idle_i         (idle),
       .drain_empty_i  (drain_empty),
       .retry_backoff_o(retry_backoff),
       .drain_o        (drain),
+      .drain_done_o   (drain_done),
       .idle_gate_en_o (idle_gate_en),
       .irq_o          (irq_o)
   );
 
+  // POWER CONTROL
+  // Work is taken from registered state: the front buffers, the table, the
+  // line states, the snoop trackers and the coherent requester. An op issued
+  // from a busy table leaves exec and the line store at most 3 cycles after
+  // its entry is freed, well inside the quiet cycles.
+  logic core_work;
+
+  assign core_work = head_valid || snp_lookup.valid || !table_empty || lines_busy
+      || (snp_busy != '0) || !coh_idle || (drain && lines_held);
+
+  always_comb begin
+    work = '0;
+    work[UNIT_INGRESS] = head_valid;
+    work[UNIT_LINE_DIR] = core_work;
+    work[UNIT_REQ_TABLE] = head_valid || !table_empty || lines_busy;
+    work[UNIT_EXEC] = core_work;
+    work[UNIT_LINE_STORE] = core_work;
+    work[UNIT_COH_REQ] = core_work;
+    work[UNIT_REGS]       = apb_pending || err_evt.valid || proto_err || port_proto_err
+        || (drain && drain_empty && !drain_done);
+  end
+
+  amu_power_ctrl u_power_ctrl (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .gate_en_i(idle_gate_en),
+      .work_i   (work),
+      .unit_en_o(unit_en)
+  );
+
   // ASSERTIONS
-  `AMU_ASSERT(LinkUpLate, !$past(rst_n) |-> !fab_link_up_q && !home_link_up_q, clk_i, rst_n)
-  `AMU_ASSERT(LinksTogether, fab_link_up_q == home_link_up_q, clk_i, rst_n)
-  `AMU_ASSERT(IssueOnlyLinkedUp, issue.valid |-> fab_link_up_q, clk_i, rst_n)
-  `AMU_ASSERT(RspOnlyLinkedUp, fab_rsp_valid_o |-> fab_link_up_q, clk_i, rst_n)
-  `AMU_ASSERT(HomeReqOnlyLinkedUp, home_req_valid_o |-> home_link_up_q, clk_i, rst_n)
+  `AMU_ASSERT(LinkUpLate, !$past(rst_n) |-> !fab_link_up && !home_link_up, clk_i, rst_n)
+  `AMU_ASSERT(LinksTogether, fab_link_up == home_link_up, clk_i, rst_n)
+  `AMU_ASSERT(IssueOnlyLinkedUp, issue.valid |-> fab_link_up, clk_i, rst_n)
+  `AMU_ASSERT(RspOnlyLinkedUp, fab_rsp_valid_o |-> fab_link_up, clk_i, rst_n)
+  `AMU_ASSERT(HomeReqOnlyLinkedUp, home_req_valid_o |-> home_link_up, clk_i, rst_n)
   `AMU_ASSERT_KNOWN(FabLinkUpKnown, fab_link_up_o, clk_i, rst_n)
   `AMU_ASSERT_KNOWN(HomeLinkUpKnown, home_link_up_o, clk_i, rst_n)
   `AMU_ASSERT_KNOWN(RspValidKnown, fab_rsp_valid_o, clk_i, rst_n)
@@ -445,5 +550,30 @@ module amu_top
   `AMU_ASSERT_KNOWN(HomeWbValidKnown, home_wb_valid_o, clk_i, rst_n)
   `AMU_ASSERT_KNOWN(HomeSrspValidKnown, home_srsp_valid_o, clk_i, rst_n)
   `AMU_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_n)
+
+  // A gated unit has no input event, so no beat, credit or write is lost.
+  `AMU_ASSERT(IngressGatedIdle, !unit_en[UNIT_INGRESS] |-> !tail_push && !tail_pop, clk_i, rst_n)
+  `AMU_ASSERT(
+      LineDirGatedIdle,
+      !unit_en[UNIT_LINE_DIR] |-> !dec_valid && !snp_lookup.valid && !grant.valid && !wb_ack.valid && !line_evt.valid && !issue.valid && !alloc,
+      clk_i, rst_n)
+  `AMU_ASSERT(ReqTableGatedIdle,
+              !unit_en[UNIT_REQ_TABLE] |-> !alloc && !issue.valid && !cpl.valid && !fab_rsp_valid_o,
+              clk_i, rst_n)
+  `AMU_ASSERT(
+      ExecGatedIdle,
+      !unit_en[UNIT_EXEC] |-> !issue.valid && !victim_req.valid && !victim_data.valid && !cpl.valid && !line_evt.valid,
+      clk_i, rst_n)
+  `AMU_ASSERT(LineStoreGatedIdle, !unit_en[UNIT_LINE_STORE] |-> !ls_rd_en && !ls_wr_en, clk_i,
+              rst_n)
+  `AMU_ASSERT(
+      CohReqGatedIdle,
+      !unit_en[UNIT_COH_REQ] |-> !fetch.valid && !evict.valid && !snp_lookup.valid && !fill_release.valid && !snp_answer.valid && !snp_read.valid && !victim_data.valid && !grant.valid && !wb_ack.valid && !home_req_valid_o && !home_wb_valid_o && !home_srsp_valid_o,
+      clk_i, rst_n)
+  `AMU_ASSERT(
+      RegsGatedIdle,
+      !unit_en[UNIT_REGS] |-> !(apb_psel_i && apb_penable_i && apb_ready) && !err_evt.valid && !proto_err && !port_proto_err,
+      clk_i, rst_n)
+  `AMU_ASSERT(DrainDoneMeansEmpty, drain_done |-> drain, clk_i, rst_n)
 
 endmodule

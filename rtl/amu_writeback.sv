@@ -11,7 +11,6 @@ module amu_writeback
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic link_up_i,
     input amu_evict_req_t evict_i,
     output logic evict_ready_o,
     output amu_wb_ack_evt_t wb_ack_o,
@@ -20,12 +19,12 @@ module amu_writeback
     input amu_victim_data_t victim_data_i,
     output logic home_wb_valid_o,
     output amu_home_wb_flit_t home_wb_flit_o,
-    input logic home_wb_credit_i,
+    input logic wb_credit_i,  // a WB credit is held
+    output logic wb_spend_o,
     input logic ack_valid_i,  // WbAck beat taken on an RSP credit
     input home_id_t ack_id_i,
     output logic ack_hit_o,  // names a writeback already sent, whose id is freed
-    output logic idle_o,
-    output logic credits_back_o  // every WB credit is back with us
+    output logic idle_o
 );
 
   localparam int unsigned COUNT_W = $clog2(WB_IDS + 1);
@@ -136,15 +135,8 @@ module amu_writeback
   // A dirty line spends its WB credit when its victim read is requested, so
   // the data can go straight from the line store to the port. Victim data
   // owns the WB flit register in its cycle, and a clean Evict waits.
-  amu_coh_credit u_wb_credit (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .link_up_i  (link_up_i),
-      .credit_i   (home_wb_credit_i),
-      .spend_i    (serve),
-      .available_o(credit_available),
-      .all_back_o (credits_back_o)
-  );
+  assign credit_available = wb_credit_i;
+  assign wb_spend_o = serve;
 
   assign victim_taken = victim_req_valid_q && victim_gnt_i;
   assign victim_req_free = !victim_req_valid_q || victim_taken;

@@ -12,3 +12,13 @@ module fakeregfile_128x64 (
     input  [63:0] wmask_in
 );
 endmodule
+
+// Blackbox of the ASAP7 integrated clock gate, for reading the design without the Liberty.
+(* blackbox *)
+module ICGx1_ASAP7_75t_R (
+    input  CLK,
+    input  ENA,
+    input  SE,
+    output GCLK
+);
+endmodule
