@@ -324,6 +324,10 @@ a reset and for 32 cycles after it.
      - u_regs
      - an APB transfer waiting for its access cycle, an error response on
        the port, a protocol error pulse, or the drain about to finish
+   * - always-on part
+     - always
+     - u_reset_sync, u_ports, u_apb_port, u_power_ctrl
+     - clocked in every cycle
 
 Core work is any of: the request front buffer valid, a snoop in the capture
 register or in a directory tracker, an entry in use, the directory busy, the

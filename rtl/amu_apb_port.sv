@@ -4,6 +4,7 @@ module amu_apb_port
 (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+    input  logic                  released_i,     // the synchronized reset has released
     // Address and write data are only checked here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [APB_ADDR_W-1:0] apb_paddr_i,
@@ -23,25 +24,24 @@ module amu_apb_port
 
   `include "amu_assert.svh"
 
-  logic                  ready_q;
   logic                  pending_q;
   logic [APB_DATA_W-1:0] rdata_q;
   logic                  slverr_q;
   logic                  access;
 
-  assign access = apb_psel_i && apb_penable_i && ready_q;
+  // PREADY is the synchronized reset itself, so a transfer completes in the
+  // first cycle after the release.
+  assign access = apb_psel_i && apb_penable_i && released_i;
 
   // READ DATA AND ERROR
   // Read data and PSLVERR are registered while the transfer waits for its
   // access cycle, and are zero outside a transfer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q   <= 1'b0;
       pending_q <= 1'b0;
       rdata_q   <= '0;
       slverr_q  <= 1'b0;
     end else begin
-      ready_q   <= 1'b1;
       pending_q <= apb_psel_i && !access;
       if (apb_psel_i && !access) begin
         rdata_q  <= apb_pwrite_i ? '0 : rdata_i;
@@ -53,10 +53,12 @@ module amu_apb_port
     end
   end
 
-  assign apb_prdata_o  = rdata_q;
-  assign apb_pready_o  = ready_q;
-  assign apb_pslverr_o = slverr_q;
-  assign ready_o       = ready_q;
+  // A transfer whose setup came before the release has nothing registered,
+  // so its access cycle takes the register bank's answer directly.
+  assign apb_prdata_o  = pending_q ? rdata_q : ((access && !apb_pwrite_i) ? rdata_i : '0);
+  assign apb_pslverr_o = pending_q ? slverr_q : (access && !mapped_i);
+  assign apb_pready_o  = released_i;
+  assign ready_o       = released_i;
   assign pending_o     = pending_q;
 
   // ASSERTIONS
@@ -77,7 +79,7 @@ module amu_apb_port
 
   // Port invariants
   `AMU_ASSERT(ReadyStaysHigh, apb_pready_o |=> apb_pready_o)
-  `AMU_ASSERT(AccessWasPending, access |-> pending_q)
+  `AMU_ASSERT(AccessWasPending, access && $past(released_i) |-> pending_q)
   `AMU_ASSERT_KNOWN(PreadyKnown, apb_pready_o)
   `AMU_ASSERT_KNOWN(PslverrKnown, apb_pslverr_o)
 

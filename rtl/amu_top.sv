@@ -466,6 +466,7 @@ module amu_top
   amu_apb_port u_apb_port (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
+      .released_i   (rst_n),
       .apb_paddr_i  (apb_paddr_i),
       .apb_pwdata_i (apb_pwdata_i),
       .apb_psel_i   (apb_psel_i),
