@@ -205,6 +205,9 @@ module amu_tb
     env.o_apb_pready = apb_pready;
     env.o_apb_pslverr = apb_pslverr;
     env.o_irq = irq;
+`ifdef AMU_TB_UNIT_EN_W
+    tests.on_unit_en(env.cycle, 64'(u_dut.u_power_ctrl.unit_en_o));
+`endif
   endfunction
 
 endmodule

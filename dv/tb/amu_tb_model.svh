@@ -271,6 +271,12 @@ class amu_ref_model;
 
   function void on_req_credit(int unsigned cycle, logic credit, logic link_up);
     int taken;
+    if (draining && credit && cycle > drain_access + DRAIN_CREDIT_STOP)
+      tb_fail($sformatf(
+              "request credit returned in cycle %0d, the drain started with the CTRL write in cycle %0d",
+              cycle,
+              drain_access
+              ));
     if (link_up && !link_was_up) begin
       link_requests = 0;
       link_credit_returns = 0;
@@ -284,6 +290,19 @@ class amu_ref_model;
 
   function int unsigned taken_by(int unsigned cycle);
     return taken_at.exists(cycle) ? taken_at[cycle] : 0;
+  endfunction
+
+  // DRAIN
+  // From the APB access cycle of the CTRL write that starts the drain, the
+  // unit returns no request credit. One already on its way may still appear
+  // in the two cycles after it.
+  localparam int unsigned DRAIN_CREDIT_STOP = 2;
+  bit          draining;
+  int unsigned drain_access;
+
+  function void on_drain_start(int unsigned cycle);
+    draining = 1'b1;
+    drain_access = cycle;
   endfunction
 
   function void on_credit_return(amu_req_flit_t flit, int unsigned cycle);
@@ -668,6 +687,7 @@ class amu_ref_model;
   // Requests in flight are lost and so is every line we held, so the model
   // restarts from the home memory.
   function void on_unit_reset(int unsigned cycle);
+    draining = 1'b0;
     foreach (lines[l]) resolve(lines[l], 1'b1);
     foreach (lines[l]) begin
       amu_line_rec rec = lines[l];

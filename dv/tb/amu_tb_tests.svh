@@ -323,6 +323,7 @@ class amu_tb_tests;
     cfg.sources = saved_sources;
   endtask
 
+  `include "amu_tb_tests_power.svh"
   // TESTS
   task automatic run(string name);
     case (name)
@@ -360,6 +361,14 @@ class amu_tb_tests;
       "cold_line_stream": test_cold_line_stream();
       "protocol_error": test_protocol_error();
       "drain": test_drain();
+      "drain_parked_waiter": test_drain_parked_waiter();
+      "drain_ingress_credits": test_drain_ingress_credits();
+      "drain_snoop": test_drain_snoop();
+      "drain_reset_first_cycle": test_drain_reset_first_cycle();
+      "regs_fields": test_regs_fields();
+      "idle_power": test_idle_power();
+      "idle_gate_races": test_idle_gate_races();
+      "power_random": test_power_random();
       "snoop_not_held": test_snoop_not_held();
       "snoop_between_grant_and_first_op": test_snoop_between_grant_and_first_op();
       "snoop_races_hit": test_snoop_races_hit();
@@ -1422,6 +1431,10 @@ class amu_tb_tests;
       if (ops[i].flit.opcode == OP_CAS)
         ops[i].flit.compare = guess(ops[i].flit.addr, ops[i].flit.size);
       wait_cycles(idle);
+      // after 1,000 quiet cycles every gate must have closed
+      if (idle >= 1000 && FLOP_ENABLES != 0 && unit_en != 0)
+        tb_fail($sformatf("unit_en_o 0x%0h after %0d idle cycles, gating is not on", unit_en, idle
+                ));
       if (env.drv.credits == 0 || env.sink.dut_credits == 0 || env.model.outstanding.size() != 0)
         tb_fail("hit latency measured without credits or with traffic in flight");
       send(ops[i]);
@@ -1453,6 +1466,8 @@ class amu_tb_tests;
 
   task automatic test_hit_latency_idle();
     start();
+    reg_write(REG_CTRL, 32'h2);
+    reg_expect(REG_CTRL, '1, 32'h2, "CTRL.IDLE_GATE_EN for the hit latency from idle");
     env.sink.resize(16);
     measure_hits(40, "hit_latency_after_40_idle_cycles");
     measure_hits(1000, "hit_latency_after_1000_idle_cycles");
@@ -1623,12 +1638,10 @@ class amu_tb_tests;
   endtask
 
   // DRAIN
+  // Random traffic still in flight when the drain starts, then the reset
+  // that ends it and traffic on the same lines from the home memory.
   task automatic test_drain();
     amu_traffic t = new();
-    bit held[line_addr_t];
-    bit [31:0] status;
-    bit err;
-    int unsigned start_cycle;
     start();
     cfg.grant_latency_min = 10;
     cfg.grant_latency_max = 80;
@@ -1638,34 +1651,9 @@ class amu_tb_tests;
     t.error_percent = 0;
     traffic(t);
     while (env.drv.queue.size() != 0) @(env.tick);
-
-    // drain with requests still in flight
-    reg_write(REG_CTRL, 32'h3);
-    env.drv.return_credits = 1'b1;
-    start_cycle = env.cycle;
-    do begin
-      wait_cycles(20);
-      apb_read(REG_STATUS, status, err);
-      if (env.cycle > start_cycle + 50000)
-        tb_fail("STATUS.DRAIN_DONE not set 50000 cycles after the drain started");
-    end while (!status[0]);
-    $display("INFO drain done %0d cycles after it started", env.cycle - start_cycle);
-    if (env.model.outstanding.size() != 0)
-      tb_fail($sformatf("DRAIN_DONE with %0d requests unanswered", env.model.outstanding.size()));
-    if (env.drv.credits != 0)
-      tb_fail($sformatf("DRAIN_DONE while the fabric holds %0d credits", env.drv.credits));
-    env.home.held_lines(held);
-    if (held.size() != 0 || env.home.busy())
-      tb_fail($sformatf("DRAIN_DONE with %0d lines held or in transfer", held.size()));
-    wait_cycles(10);
-    env.model.final_check(held);
-
-    // nothing is lost across the reset that ends the drain
-    env.drv.return_credits = 1'b0;
-    unit_reset(4);
-    reg_expect(REG_CTRL, '1, 32'h2, "CTRL after the reset that ends a drain");
+    drain_to_done("random traffic with requests in flight");
     t.ops = 500;
-    traffic(t);
+    reset_after_drain(t);
     finish();
   endtask
 
