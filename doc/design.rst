@@ -613,8 +613,9 @@ Budgets
        half load. No cycle may be added between slot allocation, ReadUnique,
        Grant and slot release.
    * - under 5 % of flop-cycles with no traffic
-     - Only the always-on part is clocked when idle, which we estimate at
-       about 1 % of the flops.
+     - Only the always-on part is clocked when idle: 391 of 37,336 flops
+       (1.0 %) in the build without FP add and sync engine, counted from
+       the Yosys elaboration.
    * - snoop answered within 32 cycles
      - We state 25 cycles. A lone dirty snoop that needs its forced op takes
        16: lookup 1, classify and force 1, pick and issue 2, E1 to E5 5, the

@@ -457,9 +457,10 @@ module amu_top
   assign idle = !head_valid && table_empty && !lines_busy && coh_idle;
 
   // The drain is done once every request credit is back and the FIFO empty,
-  // every request answered, every line given back and every home credit back.
+  // every request answered, every line given back, no snoop in progress and
+  // every home credit back.
   assign drain_empty = credits_home && table_empty && !lines_busy && !lines_held && coh_idle
-      && home_credits_back;
+      && !snp_lookup.valid && (snp_busy == '0) && home_credits_back;
 
   // The APB port completes every transfer and registers its read data, so the
   // register bank behind it is only clocked for accesses and events.
