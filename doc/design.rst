@@ -335,7 +335,10 @@ coherent requester not idle (a fetch slot or writeback id in use, a GrantAck
 queued, a Grant event or an SRSP flit), or a drain with lines still held.
 Parked waits and held lines are not work, because their wake arrives as
 traffic. An op leaves exec and the line store at most 3 cycles after its
-entry is freed, which the quiet cycles cover.
+entry is freed, which the quiet cycles cover. The evictor runs only while
+the directory is clocked, so below the low-water mark it can pause once the
+last writeback is acknowledged and the quiet cycles have passed, until the
+next request or snoop.
 
 A flit, credit or APB transfer that arrives while a unit is gated is never
 lost. Credits are counted in amu_ports, a request or snoop waits in its
