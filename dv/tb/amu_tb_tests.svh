@@ -369,6 +369,7 @@ class amu_tb_tests;
       "idle_power": test_idle_power();
       "idle_gate_races": test_idle_gate_races();
       "power_random": test_power_random();
+      "gated_credits": test_gated_credits();
       "snoop_not_held": test_snoop_not_held();
       "snoop_between_grant_and_first_op": test_snoop_between_grant_and_first_op();
       "snoop_races_hit": test_snoop_races_hit();

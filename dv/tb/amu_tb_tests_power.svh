@@ -453,6 +453,118 @@ task automatic test_power_random();
   finish();
 endtask
 
+// CREDITS THAT ARRIVE WHILE GATED
+// The peers hold their receive entries for hundreds of cycles, so most
+// credits come back while every gate is closed. None may be lost: the
+// drain needs every home credit back, and with the fabric's response
+// credits stopped the unit sends exactly as many responses as it holds.
+task automatic test_gated_credits();
+  amu_traffic t = new();
+  int unsigned sent_before;
+  int unsigned access;
+  int unsigned done_cycle;
+  int unsigned closed_cycles = 0;
+  int unsigned credits_gated = 0;
+  bit held[line_addr_t];
+  line_addr_t warm_base;
+  start();
+  need_probe();
+  need_snoop_credits();
+  env.home.rx_req.hold_min  = 40;
+  env.home.rx_req.hold_max  = 200;
+  env.home.rx_wb.hold_min   = 40;
+  env.home.rx_wb.hold_max   = 200;
+  env.home.rx_srsp.hold_min = 40;
+  env.home.rx_srsp.hold_max = 200;
+  env.sink.set_backpressure(4, 0, 0, 0);
+  cfg.grant_latency_min = 5;
+  cfg.grant_latency_max = 40;
+  cfg.wback_latency_min = 5;
+  cfg.wback_latency_max = 40;
+  cfg.snoop_permille = 20;
+  cfg.snoop_idle_percent = 60;
+  env.home.unused_base = fresh_block(4096);
+  env.home.unused_valid = 1'b1;
+  t.base = fresh_block(cfg.lines * 3);
+  t.pool = cfg.lines * 2;
+  t.hot = 4;
+  t.error_percent = 2;
+  t.gap_percent = 0;
+  t.max_queue = 4;
+  for (int burst = 0; burst < 30; burst++) begin
+    t.ops = urange(5, 60);
+    traffic(t);
+    wait_quiet(100000);
+    wait_home_idle();
+    // an idle stretch with every gate closed while credits trickle back
+    for (int i = 0; i < urange(200, 700); i++) begin
+      @(env.tick);
+      if (unit_en == 0) begin
+        closed_cycles++;
+        credits_gated += env.i_home_req_credit + env.i_home_wb_credit + env.i_home_srsp_credit +
+            env.i_fab_rsp_credit;
+      end
+    end
+  end
+  cfg.snoop_permille = 0;
+  $display("INFO %0d idle cycles with every gate closed, %0d credits came back in them",
+           closed_cycles, credits_gated);
+  if (closed_cycles < 2000 || credits_gated < 50)
+    tb_fail("too few credits came back while every gate was closed");
+
+  // responses held back: the unit sends one per response credit it holds
+  env.sink.set_backpressure(100, 0, 0, 0);
+  while (env.sink.used != 0 || env.sink.owed != 0) @(env.tick);
+  wait_cycles(4);
+  wait_gates_closed();
+  env.sink.set_backpressure(0, 0, 0, 0);
+  sent_before = env.sink.received;
+  warm_base   = t.base;
+  for (int i = 0; i < env.sink.entries + 6; i++)
+    send(mk(4'hE, SIZE_8B, addr_of(warm_base, 0), 64'd1));
+  wait_cycles(400);
+  if (env.sink.received - sent_before != env.sink.entries)
+    tb_fail($sformatf(
+            "%0d responses sent on %0d response credits",
+            env.sink.received - sent_before,
+            env.sink.entries
+            ));
+  env.sink.set_backpressure(100, 0, 0, 0);
+  wait_quiet();
+
+  // beats that answer nothing, sent while every gate is closed
+  protocol_errors_sent = 1'b1;
+  reg_write(REG_ERR_STATUS, 32'h7F);
+  wait_gates_closed();
+  env.home.inject_gnt(3, 1'b0);
+  wait_cycles(60);
+  wait_gates_closed();
+  env.home.inject_rsp(HRSP_WB_ACK, 5);
+  wait_cycles(60);
+  reg_expect(REG_ERR_STATUS, '1, 32'h1 << ERR_BIT_PROTOCOL,
+             "ERR_STATUS after beats sent while gated");
+  reg_expect(REG_ERR_CAPTURE, '1, 32'h0, "ERR_CAPTURE after beats sent while gated");
+  if (env.home.gnt_credits != GNT_CREDITS || env.home.rsp_credits != HRSP_CREDITS)
+    tb_fail($sformatf(
+            "home holds GNT %0d RSP %0d credits after beats sent while gated",
+            env.home.gnt_credits,
+            env.home.rsp_credits
+            ));
+
+  // every home credit must be back for the drain to finish
+  wait_home_idle();
+  wait_cycles(450);
+  wait_gates_closed();
+  drain_start(access);
+  drain_wait_done("credits returned while gated", done_cycle);
+  env.model.final_check(held);
+  env.home.rx_req.hold_min  = 0;
+  env.home.rx_wb.hold_min   = 0;
+  env.home.rx_srsp.hold_min = 0;
+  reset_after_drain(null);
+  finish();
+endtask
+
 // REGISTER FIELDS
 task automatic irq_recorder();
   fork
@@ -1113,6 +1225,11 @@ task automatic test_drain_snoop();
     t.pool = 120 + 60 * round;
     t.hot = 6;
     t.error_percent = 0;
+    // the last round adds Retries and Grants with error
+    if (round == 2) begin
+      cfg.retry_percent = 5;
+      cfg.grant_error_percent = 2;
+    end
     traffic(t);
     while (env.drv.queue.size() > 12 * round) @(env.tick);
     snoops_before = env.home.snoop_count;
@@ -1150,6 +1267,8 @@ task automatic test_drain_snoop();
     cfg.snoop_permille = 0;
     cfg.snoop_on_wb_percent = 0;
     cfg.snoop_on_ack_permille = 0;
+    cfg.retry_percent = 0;
+    cfg.grant_error_percent = 0;
     $display("INFO %0d snoops during the drain", env.home.snoop_count - snoops_before);
     if (env.home.snoop_count == snoops_before) tb_fail("no snoop met the drain");
     env.model.final_check(held);
@@ -1179,10 +1298,12 @@ task automatic test_drain_reset_first_cycle();
   t.hot = 8;
   t.hot_percent = 50;
   t.error_percent = 1;
+  env.sink.set_backpressure(60, 10, 20, 200);
   traffic(t);
   while (env.drv.queue.size() > 4) @(env.tick);
   drain_start(access);
-  drain_wait_done("random traffic", done_cycle);
+  drain_wait_done("random traffic with response backpressure", done_cycle);
+  env.sink.set_backpressure(100, 0, 0, 0);
   env.model.final_check(held);
 
   // the reset comes in the cycle after DRAIN_DONE was read
