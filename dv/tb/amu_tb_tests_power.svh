@@ -1172,9 +1172,12 @@ task automatic test_drain_ingress_credits();
               ));
     returns_before = env.drv.credit_returns;
     if (variant == 2) begin
-      // requests sent after the drain start, before the credits go back
+      // requests and CREDIT_RETURN flits mixed, sent after the drain start
       drain_start(access, 1'b0);
-      for (int i = 0; i < credits_left; i++) send(random_op(slow + i, 60));
+      for (int i = 0; i < credits_left; i++) begin
+        if (i[0]) send(mk(OP_CREDIT_RETURN, SIZE_8B, addr_of(slow, 0), rand64()));
+        else send(random_op(slow + i, 60));
+      end
       while (env.drv.queue.size() != 0) @(env.tick);
       env.drv.return_credits = 1'b1;
     end else drain_start(access);
@@ -1300,7 +1303,7 @@ task automatic test_drain_reset_first_cycle();
   t.error_percent = 1;
   env.sink.set_backpressure(60, 10, 20, 200);
   traffic(t);
-  while (env.drv.queue.size() > 4) @(env.tick);
+  while (env.drv.queue.size() != 0) @(env.tick);
   drain_start(access);
   drain_wait_done("random traffic with response backpressure", done_cycle);
   env.sink.set_backpressure(100, 0, 0, 0);
