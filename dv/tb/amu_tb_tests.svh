@@ -364,6 +364,7 @@ class amu_tb_tests;
       "drain_parked_waiter": test_drain_parked_waiter();
       "drain_ingress_credits": test_drain_ingress_credits();
       "drain_snoop": test_drain_snoop();
+      "drain_idle_lines": test_drain_idle_lines();
       "drain_reset_first_cycle": test_drain_reset_first_cycle();
       "regs_fields": test_regs_fields();
       "idle_power": test_idle_power();

@@ -909,9 +909,31 @@ task automatic test_regs_fields();
     irq_recording = 1'b0;
   end
 
-  // values held before the reset that ends a drain
-  reg_write(REG_RETRY_BACKOFF, 32'h123);
-  drain_to_done("the end of the register test");
+  // STATUS.IDLE: held lines do not count, lines being given back do
+  begin
+    line_addr_t block = fresh_block(4);
+    int unsigned access;
+    int unsigned done_cycle;
+    int unsigned given_back = 0;
+    bit held[line_addr_t];
+    for (int i = 0; i < 4; i++) send(mk(OP_ADD, SIZE_8B, addr_of(block + i, 0), 64'd1));
+    wait_quiet();
+    wait_home_idle();
+    wait_cycles(4);
+    reg_expect(REG_STATUS, '1, 32'h2, "STATUS with lines held and nothing outstanding");
+    cfg.wback_latency_min = 300;
+    cfg.wback_latency_max = 300;
+    reg_write(REG_RETRY_BACKOFF, 32'h123);
+    drain_start(access);
+    wait_cycles(60);
+    foreach (env.home.line_state[l]) if (env.home.line_state[l] == HL_WB) given_back++;
+    if (given_back == 0) tb_fail("no line was being given back 60 cycles into the drain");
+    reg_expect(REG_STATUS, '1, 32'h0, "STATUS while the drain gives lines back");
+    drain_wait_done("the end of the register test", done_cycle);
+    env.model.final_check(held);
+    cfg.wback_latency_min = 60;
+    cfg.wback_latency_max = 60;
+  end
   reg_write(REG_CTRL, 32'h0);
   reg_expect(REG_CTRL, '1, 32'h1, "CTRL after a write of 0 during a drain");
   reg_write(REG_CTRL, 32'h2);
@@ -1004,8 +1026,14 @@ task automatic drain_wait_done(string what, output int unsigned done_cycle,
               "STATUS.DRAIN_DONE not set %0d cycles after the drain of %s began", timeout, what));
   end while (!x.rdata[0]);
   done_cycle = x.end_cycle;
-  $display("INFO drain of %s done %0d cycles after it started", what,
-           done_cycle - env.model.drain_access);
+  begin
+    int unsigned last_free = 0;
+    foreach (env.home.line_free_cycle[l])
+    if (env.home.line_free_cycle[l] > last_free) last_free = env.home.line_free_cycle[l];
+    $display(
+        "INFO drain of %s done %0d cycles after it started, %0d cycles after the last line came free",
+        what, done_cycle - env.model.drain_access, done_cycle - last_free);
+  end
   if (env.model.outstanding.size() != 0)
     foreach (env.model.outstanding[k])
       tb_fail($sformatf(
@@ -1196,6 +1224,43 @@ task automatic test_drain_ingress_credits();
     t.error_percent = 0;
     reset_after_drain(t);
     wait_quiet();
+  end
+  finish();
+endtask
+
+// A drain with many lines held (odd seeds) or a few (even seeds), dirty and
+// clean, and nothing else to do. It starts once with every gate closed and
+// once 10 cycles after the last response, while the gates are still open.
+task automatic test_drain_idle_lines();
+  int unsigned n = knob("LINES_HELD", cfg.seed[0] ? cfg.lines - cfg.evict_low_water : 5);
+  start();
+  need_probe();
+  cfg.wback_latency_min = knob("WBACK_LATENCY", 60);
+  cfg.wback_latency_max = cfg.wback_latency_min;
+  for (int round = 0; round < 2; round++) begin
+    line_addr_t block = fresh_block(n);
+    int unsigned access;
+    int unsigned done_cycle;
+    bit held[line_addr_t];
+    for (int i = 0; i < n; i++) begin
+      wait_queue_below(8);
+      if (i[0]) send(mk(OP_ADD, SIZE_8B, addr_of(block + i, 8 * (i % 8)), 64'd1));
+      else send(mk(OP_OR, SIZE_8B, addr_of(block + i, 8 * (i % 8)), 64'd0));
+    end
+    wait_quiet();
+    if (round == 0) begin
+      wait_home_idle();
+      wait_gates_closed();
+    end else while (env.cycle < env.sink.last_rsp_cycle + 10) @(env.tick);
+    env.home.held_lines(held);
+    $display("INFO %0d lines held when the drain starts, unit_en_o 0x%0h", held.size(), unit_en);
+    held.delete();
+    drain_start(access);
+    drain_wait_done($sformatf("%0d idle lines", n), done_cycle);
+    tb_measure(round == 0 ? "drain_cycles_per_line_from_gated" : "drain_cycles_per_line_from_awake",
+               $sformatf("%0.2f", real'(done_cycle - access) / real'(n)));
+    env.model.final_check(held);
+    reset_after_drain(null);
   end
   finish();
 endtask
