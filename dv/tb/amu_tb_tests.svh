@@ -1656,6 +1656,18 @@ class amu_tb_tests;
     drain_to_done("random traffic with requests in flight");
     t.ops = 500;
     reset_after_drain(t);
+
+    // a reset in the middle of a second drain loses what any reset loses
+    while (env.drv.queue.size() != 0) @(env.tick);
+    begin
+      int unsigned access;
+      drain_start(access);
+      wait_cycles($urandom_range(300));
+      env.drv.return_credits = 1'b0;
+      unit_reset(3);
+      reg_expect(REG_CTRL, '1, 32'h2, "CTRL after a reset in the middle of a drain");
+    end
+    traffic(t);
     finish();
   endtask
 
