@@ -8,7 +8,6 @@ localparam int unsigned GATE_OFF_DELAY = 2;
 // ENABLE PROBE
 // The top module passes unit_en_o of the power controller here every cycle.
 logic [63:0] unit_en;
-int unsigned unit_en_cycle;
 bit en_recording;
 logic [63:0] en_log[int unsigned];
 int unsigned gate_hold_from = 32'hFFFF_FFFF;  // every enable on from this cycle
@@ -30,7 +29,8 @@ endfunction
 function void on_unit_en(int unsigned cycle, logic [63:0] value);
   logic [63:0] mask = en_mask();
   unit_en = value & mask;
-  unit_en_cycle = cycle;
+  // a reset sets IDLE_GATE_EN again
+  if (!env.rst_n) gate_hold_from = 32'hFFFF_FFFF;
   if (!env.checks_on || !env.rst_n) return;
   if ($isunknown(value & mask))
     tb_fail($sformatf("unit_en_o is 0x%0h, not known, in cycle %0d", value & mask, cycle));
@@ -77,9 +77,10 @@ function bit default_sizes();
       cfg.wb_ids == WB_IDS && cfg.evict_low_water == EVICT_LOW_WATER;
 endfunction
 
-// CTRL write that keeps DRAIN as it is, and moves the all-on window.
-task automatic write_idle_gate(bit enable, bit drain = 1'b0);
-  amu_apb_xfer x = env.apb.push(1'b1, REG_CTRL, {30'd0, enable, drain});
+// Writes CTRL.IDLE_GATE_EN and moves the window in which every enable must
+// be on.
+task automatic write_idle_gate(bit enable);
+  amu_apb_xfer x = env.apb.push(1'b1, REG_CTRL, {30'd0, enable, 1'b0});
   while (!x.done) @(env.tick);
   if (x.slverr) tb_fail("PSLVERR on write to CTRL");
   if (!enable && gate_hold_from == 32'hFFFF_FFFF) begin
@@ -187,7 +188,7 @@ task automatic test_idle_power();
 endtask
 
 // RACES WITH THE GATE CLOSING
-// A trigger from full idle (a hit, an error answer, an APB write or a snoop)
+// A trigger from full idle (a hit, a snoop, an error answer or an APB write)
 // wakes some units, and their gates close again a fixed number of cycles
 // later. Each closing seen at the enable vector is then met by a hit, a
 // snoop or an APB access at every offset from -3 to +3.
@@ -198,9 +199,20 @@ typedef enum int {
   RACE_APB_WRITE
 } race_e;
 
+typedef enum int {
+  TRIGGER_HIT,
+  TRIGGER_SNOOP,
+  TRIGGER_ERROR,
+  TRIGGER_APB
+} trigger_e;
+
 function string race_name(int kind);
-  race_e k = race_e'(kind);
-  return k.name();
+  case (kind)
+    RACE_HIT: return "hit";
+    RACE_SNOOP: return "snoop";
+    RACE_APB_READ: return "APB read";
+    default: return "APB write";
+  endcase
 endfunction
 
 // Holds a fresh line, dirty, for a snoop.
@@ -214,17 +226,17 @@ task automatic held_dirty_line(output line_addr_t line);
 endtask
 
 // Starts the trigger in cycle t0 and returns the op it sent, if any.
-task automatic fire_trigger(race_e trigger, line_addr_t trigger_line, line_addr_t snoop_line,
+task automatic fire_trigger(trigger_e trigger, line_addr_t trigger_line, line_addr_t snoop_line,
                             int unsigned t0, output amu_op op);
   amu_apb_xfer x;
   op = null;
   case (trigger)
-    RACE_HIT: begin
+    TRIGGER_HIT: begin
       op = mk(OP_ADD, SIZE_8B, addr_of(trigger_line, 8 * $urandom_range(7)), 64'd1);
       send(op, t0);
     end
-    RACE_SNOOP: env.home.snoop_at(snoop_line, t0, SNP_HELD);
-    RACE_APB_READ: begin
+    TRIGGER_SNOOP: env.home.snoop_at(snoop_line, t0, SNP_HELD);
+    TRIGGER_ERROR: begin
       op = mk(4'hE, SIZE_8B, addr_of(trigger_line, 0), 64'd1);
       send(op, t0);
     end
@@ -232,17 +244,18 @@ task automatic fire_trigger(race_e trigger, line_addr_t trigger_line, line_addr_
   endcase
 endtask
 
-function string trigger_name(race_e trigger);
+function string trigger_name(trigger_e trigger);
   case (trigger)
-    RACE_HIT: return "a hit";
-    RACE_SNOOP: return "a snoop";
-    RACE_APB_READ: return "an error answer";
+    TRIGGER_HIT: return "a hit";
+    TRIGGER_SNOOP: return "a snoop";
+    TRIGGER_ERROR: return "an error answer";
     default: return "an APB write";
   endcase
 endfunction
 
-task automatic race_trial(race_e trigger, line_addr_t trigger_line, race_e kind, int unsigned delay,
-                          int offset, ref int unsigned backoff, output bit placed);
+task automatic race_trial(trigger_e trigger, line_addr_t trigger_line, race_e kind,
+                          int unsigned delay, int offset, ref int unsigned backoff,
+                          output bit placed);
   amu_op trigger_op;
   amu_op race_op;
   line_addr_t trigger_snooped;
@@ -251,7 +264,7 @@ task automatic race_trial(race_e trigger, line_addr_t trigger_line, race_e kind,
   int unsigned at;
   amu_apb_xfer x;
   placed = 1'b0;
-  if (trigger == RACE_SNOOP) held_dirty_line(trigger_snooped);
+  if (trigger == TRIGGER_SNOOP) held_dirty_line(trigger_snooped);
   if (kind == RACE_SNOOP) held_dirty_line(snooped);
   wait_gates_closed();
   wait_cycles(4);
@@ -286,7 +299,7 @@ task automatic race_trial(race_e trigger, line_addr_t trigger_line, race_e kind,
     end
   endcase
   wait_quiet();
-  if (trigger == RACE_SNOOP) wait_answer(trigger_snooped, t0);
+  if (trigger == TRIGGER_SNOOP) wait_answer(trigger_snooped, t0);
   if (kind == RACE_SNOOP) begin
     wait_answer(snooped, at);
     if (env.home.snp_sent_cycle[snooped] != at)
@@ -340,20 +353,21 @@ task automatic test_idle_gate_races();
     amu_op op;
 
     // closing cycles after the trigger alone
-    if (trigger == RACE_SNOOP) held_dirty_line(snooped);
+    if (trigger == TRIGGER_SNOOP) held_dirty_line(snooped);
     wait_gates_closed();
     wait_cycles(4);
     en_log.delete();
     en_recording = 1'b1;
     t0 = env.cycle + 3;
-    fire_trigger(race_e'(trigger), trigger_line, snooped, t0, op);
+    fire_trigger(trigger_e'(trigger), trigger_line, snooped, t0, op);
     wait_quiet();
     wait_cycles(150);
     en_recording = 1'b0;
     closings(t0, t0 + 150, delays);
     if (delays.size() == 0)
       tb_fail($sformatf(
-              "no gate closed within 150 cycles of %s from idle", trigger_name(race_e'(trigger))));
+              "no gate closed within 150 cycles of %s from idle", trigger_name(trigger_e'(trigger))
+              ));
     delays = delays.unique();
     delays.sort();
     foreach (delays[i])
@@ -361,7 +375,7 @@ task automatic test_idle_gate_races();
         "INFO a gate closes %0d cycles after %s from idle",
         delays[i],
         trigger_name(
-            race_e'(trigger)
+            trigger_e'(trigger)
         )
     );
 
@@ -369,7 +383,7 @@ task automatic test_idle_gate_races();
       for (int kind = 0; kind < 4; kind++) begin
         for (int offset = -3; offset <= 3; offset++) begin
           bit placed;
-          race_trial(race_e'(trigger), trigger_line, race_e'(kind), delays[d], offset, backoff,
+          race_trial(trigger_e'(trigger), trigger_line, race_e'(kind), delays[d], offset, backoff,
                      placed);
           trials++;
           if (offset == 0 && placed) placed_at_zero[kind]++;
@@ -382,7 +396,7 @@ task automatic test_idle_gate_races();
                 offset,
                 delays[d],
                 trigger_name(
-                    race_e'(trigger)
+                    trigger_e'(trigger)
                 )
             );
         end
@@ -465,8 +479,8 @@ task automatic test_gated_credits();
   int unsigned done_cycle;
   int unsigned closed_cycles = 0;
   int unsigned credits_gated = 0;
+  int unsigned idle;
   bit held[line_addr_t];
-  line_addr_t warm_base;
   start();
   need_probe();
   need_snoop_credits();
@@ -497,7 +511,8 @@ task automatic test_gated_credits();
     wait_quiet(100000);
     wait_home_idle();
     // an idle stretch with every gate closed while credits trickle back
-    for (int i = 0; i < urange(200, 700); i++) begin
+    idle = urange(200, 700);
+    for (int i = 0; i < idle; i++) begin
       @(env.tick);
       if (unit_en == 0) begin
         closed_cycles++;
@@ -519,9 +534,7 @@ task automatic test_gated_credits();
   wait_gates_closed();
   env.sink.set_backpressure(0, 0, 0, 0);
   sent_before = env.sink.received;
-  warm_base   = t.base;
-  for (int i = 0; i < env.sink.entries + 6; i++)
-    send(mk(4'hE, SIZE_8B, addr_of(warm_base, 0), 64'd1));
+  for (int i = 0; i < env.sink.entries + 6; i++) send(mk(4'hE, SIZE_8B, addr_of(t.base, 0), 64'd1));
   wait_cycles(400);
   if (env.sink.received - sent_before != env.sink.entries)
     tb_fail($sformatf(
