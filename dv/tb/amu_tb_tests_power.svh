@@ -813,6 +813,9 @@ task automatic test_regs_fields();
     wait_cycles(2);
     reg_expect(REG_ERR_STATUS, '1, 32'h7, "ERR_STATUS after three kinds of error");
     reg_expect(REG_ERR_CAPTURE, '1, capture_of(first), "ERR_CAPTURE keeps the first error");
+    reg_write(REG_ERR_CAPTURE, 32'h0);
+    reg_write(REG_ERR_CAPTURE, 32'hFFFF_FFFF);
+    reg_expect(REG_ERR_CAPTURE, '1, capture_of(first), "ERR_CAPTURE held, after writes");
     reg_write(REG_ERR_STATUS, 32'h0);
     reg_write(REG_ERR_STATUS, 32'hFFFF_FF80);
     reg_expect(REG_ERR_STATUS, '1, 32'h7, "ERR_STATUS after writes of 0 and reserved bits");
@@ -952,6 +955,8 @@ task automatic test_regs_fields();
   reg_write(REG_CTRL, 32'h2);
   reg_expect(REG_CTRL, '1, 32'h3, "CTRL after a write of 2 during a drain");
   reg_expect(REG_STATUS, '1, 32'h3, "STATUS once the drain is done");
+  reg_write(REG_STATUS, 32'h0);
+  reg_expect(REG_STATUS, '1, 32'h3, "STATUS once the drain is done, after a write of 0");
   wait_cycles(100);
   reg_expect(REG_STATUS, 32'h1, 32'h1, "STATUS.DRAIN_DONE 100 cycles later");
 
