@@ -370,6 +370,15 @@ task automatic test_idle_gate_races();
               ));
     delays = delays.unique();
     delays.sort();
+    // a unit stays enabled for 32 quiet cycles after its work
+    if (delays[0] < 32)
+      tb_fail($sformatf(
+              "a gate closed %0d cycles after %s from idle, before 32 quiet cycles",
+              delays[0],
+              trigger_name(
+                  trigger_e'(trigger)
+              )
+              ));
     foreach (delays[i])
     $display(
         "INFO a gate closes %0d cycles after %s from idle",
