@@ -442,7 +442,10 @@ task automatic test_power_random();
   cfg.wback_latency_min = 5;
   cfg.wback_latency_max = 80;
   cfg.retry_percent = 2;
+  cfg.grant_error_percent = 1;
+  env.sink.set_backpressure(80, 3, 20, 300);
   t.ops = knob("OPS", 6000);
+  t.credit_returns = 1;
   t.base = fresh_block(cfg.lines * 3);
   t.pool = cfg.lines + cfg.lines / 2;
   t.hot = 4;
@@ -465,7 +468,9 @@ task automatic test_power_random();
   join
   write_idle_gate(1'b1);
   cfg.snoop_permille = 0;
-  cfg.retry_percent  = 0;
+  cfg.retry_percent = 0;
+  cfg.grant_error_percent = 0;
+  env.sink.set_backpressure(100, 0, 0, 0);
   wait_home_idle();
   // every gate closes once the unit is quiet
   wait_gates_closed(200);
