@@ -1,4 +1,4 @@
-// APB4 configuration, status and error registers.
+// APB4 configuration, status and error registers behind the always-on APB port.
 module amu_regs
   import amu_pkg::*;
 #(
@@ -11,21 +11,23 @@ module amu_regs
     input  logic                          apb_psel_i,
     input  logic                          apb_penable_i,
     input  logic                          apb_pwrite_i,
-    input  logic         [APB_DATA_W-1:0] apb_pwdata_i,
-    // Every write is a full word and no access is refused by protection.
+    // Every write is a full word and no access is refused by protection. No
+    // field reaches the top bits of the write data.
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [APB_DATA_W-1:0] apb_pwdata_i,
     input  logic         [           3:0] apb_pstrb_i,
     input  logic         [           2:0] apb_pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         [APB_DATA_W-1:0] apb_prdata_o,
-    output logic                          apb_pready_o,
-    output logic                          apb_pslverr_o,
+    input  logic                          apb_ready_i,      // from the APB port
+    output logic         [APB_DATA_W-1:0] rdata_o,
+    output logic                          mapped_o,
     input  amu_err_evt_t                  err_evt_i,
     input  logic                          proto_err_i,
     input  logic                          idle_i,
-    input  logic                          drain_done_i,
+    input  logic                          drain_empty_i,    // every drain condition holds
     output backoff_t                      retry_backoff_o,
     output logic                          drain_o,
+    output logic                          drain_done_o,
     output logic                          idle_gate_en_o,
     output logic                          irq_o,
 
@@ -51,8 +53,8 @@ module amu_regs
   } err_capture_t;
 
   // STATE
-  logic                          ready_q;
   logic                          drain_q;
+  logic                          drain_done_q;
   logic                          idle_gate_en_q;
   backoff_t                      backoff_q;
   err_bits_t                     err_status_q;
@@ -62,8 +64,6 @@ module amu_regs
   err_capture_t                  capture_q;
   err_capture_t                  capture_d;
   logic                          irq_q;
-  logic         [APB_DATA_W-1:0] rdata_q;
-  logic                          slverr_q;
   barrier_id_t                   bar_select_q;
 
   // ACCESS DECODE
@@ -73,7 +73,7 @@ module amu_regs
   logic                          mapped;
   logic         [APB_DATA_W-1:0] rdata;
 
-  assign access = apb_psel_i && apb_penable_i && ready_q;
+  assign access = apb_psel_i && apb_penable_i && apb_ready_i;
   assign write  = access && apb_pwrite_i;
 
   always_comb begin
@@ -83,7 +83,7 @@ module amu_regs
       REG_ID: rdata = AMU_ID_VALUE;
       REG_FEATURE: rdata = APB_DATA_W'({SYNC_EN, FP_EN});
       REG_CTRL: rdata = APB_DATA_W'({idle_gate_en_q, drain_q});
-      REG_STATUS: rdata = APB_DATA_W'({idle_i, drain_done_i});
+      REG_STATUS: rdata = APB_DATA_W'({idle_i, drain_done_q});
       REG_RETRY_BACKOFF: rdata = APB_DATA_W'(backoff_q);
       REG_ERR_STATUS: rdata = APB_DATA_W'(err_status_q);
       REG_ERR_IRQ_EN: rdata = APB_DATA_W'(err_irq_en_q);
@@ -97,28 +97,8 @@ module amu_regs
     endcase
   end
 
-  // Read data and PSLVERR are registered while the transfer waits for its
-  // access cycle, and are zero outside a transfer.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q  <= 1'b0;
-      rdata_q  <= '0;
-      slverr_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-      if (apb_psel_i && !access) begin
-        rdata_q  <= apb_pwrite_i ? '0 : rdata;
-        slverr_q <= !mapped;
-      end else begin
-        rdata_q  <= '0;
-        slverr_q <= 1'b0;
-      end
-    end
-  end
-
-  assign apb_prdata_o  = rdata_q;
-  assign apb_pready_o  = ready_q;
-  assign apb_pslverr_o = slverr_q;
+  assign rdata_o  = rdata;
+  assign mapped_o = mapped;
 
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,9 +117,19 @@ module amu_regs
     end
   end
 
+  // DRAIN DONE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_done_q <= 1'b0;
+    end else if (drain_q && drain_empty_i) begin
+      drain_done_q <= 1'b1;
+    end
+  end
+
   // A backoff of zero behaves as one cycle.
   assign retry_backoff_o = (backoff_q == '0) ? backoff_t'(1) : backoff_q;
   assign drain_o = drain_q;
+  assign drain_done_o = drain_done_q;
   assign idle_gate_en_o = idle_gate_en_q;
 
   // BARRIER SETUP
@@ -225,37 +215,21 @@ module amu_regs
   assign irq_o = irq_q;
 
   // ASSERTIONS
-  // APB4 master rules
-  `AMU_ASSERT_KNOWN(PselKnown, apb_psel_i)
-  `AMU_ASSERT(ControlKnown, apb_psel_i |-> !$isunknown({apb_penable_i, apb_pwrite_i, apb_paddr_i}))
-  `AMU_ASSERT(WdataKnown, apb_psel_i && apb_pwrite_i |-> !$isunknown(apb_pwdata_i))
-  `AMU_ASSERT(EnableNeedsSelect, apb_penable_i |-> apb_psel_i)
-  `AMU_ASSERT(SetupThenAccess, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
-  `AMU_ASSERT(AccessAfterSetup, apb_psel_i && apb_penable_i |-> $past(apb_psel_i))
-  `AMU_ASSERT(EnableDropsAfterAccess,
-              apb_psel_i && apb_penable_i && apb_pready_o |=> !apb_penable_i)
-  // Address, direction and write data hold from setup to the end of the access.
-  logic open_transfer;
-  assign open_transfer = apb_psel_i && !(apb_penable_i && apb_pready_o);
-  `AMU_ASSERT(AddrStable, open_transfer |=> $stable(apb_paddr_i))
-  `AMU_ASSERT(WriteStable, open_transfer |=> $stable(apb_pwrite_i))
-  `AMU_ASSERT(WdataStable, open_transfer && apb_pwrite_i |=> $stable(apb_pwdata_i))
-
   // Register invariants
-  `AMU_ASSERT(ReadyStaysHigh, apb_pready_o |=> apb_pready_o)
   `AMU_ASSERT(ErrEventIsError, err_evt_i.valid |-> |err_set[ERR_BIT_FETCH:ERR_BIT_OPCODE])
   `AMU_ASSERT(CaptureHasStatus, capture_q.valid |-> (err_status_q != '0))
   `AMU_ASSERT(IrqFollowsStatus, irq_o == |(err_status_q & err_irq_en_q))
   `AMU_ASSERT(DrainSticky, drain_o |=> drain_o)
-  `AMU_ASSERT(SetupInWriteAccess, bar_setup_o.valid |-> apb_psel_i && apb_penable_i && apb_pwrite_i)
+  `AMU_ASSERT(DrainDoneSticky, drain_done_q |=> drain_done_q)
+  `AMU_ASSERT(DrainDoneAfterDrain, drain_done_q |-> drain_q)
+  `AMU_ASSERT(SetupInWriteAccess, bar_setup_o.valid |-> write)
   if (!SYNC_EN) begin : g_no_sync
     `AMU_ASSERT(NoSetupWithoutSync, !bar_setup_o.valid)
     `AMU_ASSERT(NoSelectWithoutSync, bar_select_o == '0)
   end
   `AMU_ASSERT_KNOWN(IrqKnown, irq_o)
-  `AMU_ASSERT_KNOWN(PreadyKnown, apb_pready_o)
 
   `AMU_COVER(ErrorWithClear, err_evt_i.valid && (err_clear != '0))
-  `AMU_COVER(SlaveError, apb_pslverr_o && apb_psel_i && apb_penable_i)
+  `AMU_COVER(SlaveError, access && !mapped)
 
 endmodule
