@@ -98,6 +98,10 @@ module amu_line_dir
   // LINE RECORDS
   amu_line_state_e state_q[LINES];
   amu_line_state_e state_d[LINES];
+  amu_line_state_e state_kept[LINES];  // state_d without the snoop release
+  logic [LINES-1:0] fill_sent_kept;
+  logic [LINES-1:0] closed_kept;
+  logic [LINES-1:0] forced_kept;
   line_addr_t tag_q[LINES];
   fill_idx_t fill_idx_q[LINES];
   fill_idx_t fill_idx_d[LINES];
@@ -520,6 +524,11 @@ module amu_line_dir
         failed_d[s] = 1'b0;
       end
 
+      state_kept[s] = state_d[s];
+      fill_sent_kept[s] = fill_sent_d[s];
+      closed_kept[s] = closed_d[s];
+      forced_kept[s] = forced_d[s];
+
       // The snoop answer gives the line up. Requests that chained on it
       // since the close fetch it again. An op in E5 may still write the slot
       // in this cycle, which is harmless once the line is gone.
@@ -543,11 +552,15 @@ module amu_line_dir
     end
   end
 
+  // A released line never issues, so the release, which is decided late, is
+  // applied last to the state it leaves.
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
-      fill_pending_d[s] = (state_d[s] == LINE_FILLING) && !fill_sent_d[s];
-      open_d[s] = (!closed_d[s] || forced_d[s] || fill_pending_d[s]) &&
-          (is_held(state_d[s]) || fill_pending_d[s] || failed_d[s]);
+      logic fill_kept;
+      fill_kept = (state_kept[s] == LINE_FILLING) && !fill_sent_kept[s];
+      fill_pending_d[s] = fill_kept && !release_oh[s];
+      open_d[s] = (!closed_kept[s] || forced_kept[s] || fill_kept) &&
+          (is_held(state_kept[s]) || fill_kept || failed_d[s]) && !release_oh[s];
     end
   end
 
