@@ -7,12 +7,10 @@ class amu_sync_rec;
   bit is_wait;
   int barrier;
   bit resolved;
-  int unsigned resolve_cycle;
   bit can_err;  // ERR_BARRIER
   bit [63:0] ok_data[$];
   bit can_park;
   bit [63:0] np_data[$];
-  bit definite_park;
   bit np_window;  // the key table or the park quota was full near it
 
   // wake obligation
@@ -208,9 +206,8 @@ class amu_sync_model;
     bit [63:0] old = '0;
     int unsigned offset = op.flit.addr[LINE_OFFSET_W-1:0];
     for (int b = 0; b < size_bytes(op.flit.size); b++) old[8*b+:8] = rec.value[8*(offset+b)+:8];
-    w.resolved = 1'b1;
-    w.resolve_cycle = cycle;
-    op.resolved = 1'b1;
+    w.resolved   = 1'b1;
+    op.resolved  = 1'b1;
     op.performed = 1'b1;
     if (old != (op.flit.compare & mask)) begin
       w.ok_data.push_back(old);
@@ -218,7 +215,6 @@ class amu_sync_model;
       op.exp_data   = old;
     end else begin
       w.can_park = 1'b1;
-      w.definite_park = 1'b1;
       w.np_data.push_back(old);
       op.exp_status = ST_WOKEN;
       op.exp_data   = '0;
@@ -434,7 +430,6 @@ class amu_sync_model;
       amu_op op = bar.pending[0];
       amu_sync_rec w = op.sync;
       amu_bar_hyp next_hyps[$];
-      bit all_park = 1'b1;
       bit park_then_setup = 1'b1;  // every order that parks it has a setup after it
       int unsigned park_wake = 0;
       if (!op.have_rsp && !(w.is_wait && cycle >= op.arrival + 8)) break;
@@ -448,17 +443,15 @@ class amu_sync_model;
           e.np_window = w.np_window;
           apply_op(options[k], op, e);
           if (op.have_rsp && !rsp_matches(e, op.rsp.status, op.rsp.data)) continue;
-          if (!e.can_park) all_park = 1'b0;
-          else if (options[k].next < bar.setups.size()) begin
+          if (e.can_park && options[k].next < bar.setups.size()) begin
             if (bar.setups[options[k].next].access > park_wake)
               park_wake = bar.setups[options[k].next].access;
-          end else park_then_setup = 1'b0;
+          end else if (e.can_park) park_then_setup = 1'b0;
           merge_exp(w, e);
           add_hyp(next_hyps, options[k]);
         end
       end
-      w.resolved = 1'b1;
-      w.resolve_cycle = cycle;
+      w.resolved  = 1'b1;
       op.resolved = 1'b1;
       if (next_hyps.size() == 0) begin
         // no order explains the answer, so show what each would give
@@ -493,8 +486,7 @@ class amu_sync_model;
                    "completion by the arrival in cycle %0d", op.arrival));
         end
       end else if (!op.have_rsp && w.can_park) begin
-        // a wait that parks in some order is a waiter whenever it is unanswered
-        w.definite_park = all_park;
+        // a wait that parks in some order is a waiter while it is unanswered
         bar.parked.push_back(w);
         foreach (bar.setups[s])
         if (bar.setups[s].access >= op.arrival + 8)

@@ -192,6 +192,19 @@
     foreach (barriers[b]) bar_set_gen(b, bar_generation(b));
   endtask
 
+  // Writes the words of address waits parked longer than age cycles, so
+  // random traffic keeps keys turning over.
+  function void wake_stale(int unsigned age);
+    addr_t words[bit [63:0]];
+    foreach (env.model.outstanding[k]) begin
+      amu_op op = env.model.outstanding[k];
+      if (op.flit.opcode == OP_WAIT_ADDR && op.sync.resolved && op.sync.can_park &&
+          !op.sync.obliged && op.arrival + age < env.cycle)
+        words[op.sync.key] = {op.flit.addr[ADDR_W-1:3], 3'd0};
+    end
+    foreach (words[k]) send(mk(OP_OR, SIZE_8B, words[k], 64'd0));
+  endfunction
+
   function void sync_summary();
     amu_sync_model s = env.model.sync;
     int unsigned   completions = 0;
@@ -1044,6 +1057,7 @@
           int unsigned b = $urandom_range(t.barriers - 1);
           wait_cycles(urange(150, 700));
           if (stop) break;
+          if (chance(50)) wake_stale(400);
           case ($urandom_range(
               3
           ))
