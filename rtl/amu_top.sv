@@ -663,7 +663,7 @@ module amu_top
       clk_i, rst_n)
   `AMU_ASSERT(
       SyncGatedIdle,
-      !unit_en[UNIT_SYNC] |-> !sync_op.valid && !mon_evt.valid && !line_release.valid && !bar_setup.valid && !port_barrier_op_q,
+      SYNC_EN && !unit_en[UNIT_SYNC] |-> !sync_op.valid && !mon_evt.valid && !line_release.valid && !bar_setup.valid && !port_barrier_op_q,
       clk_i, rst_n)
   `AMU_ASSERT(DrainDoneMeansEmpty, drain_done |-> drain, clk_i, rst_n)
 
