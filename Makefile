@@ -78,13 +78,14 @@ $(BUILD_DIR)/sim_%/Vamu_tb: $(SIM_DEPS)
 	  $(BUILD_PARAMS_$*) -Mdir $(BUILD_DIR)/sim_$* > $(BUILD_DIR)/sim_$*.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/sim_$*.log; exit 1; }
 
-$(BUILD_DIR)/exec_unit/Vamu_exec_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f
+$(BUILD_DIR)/exec_unit/Vamu_exec_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f dv/tb/amu_tb_fp.svh
 	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -f $(RTL_LIST) -f dv/unit/exec/tb.f --top-module amu_exec_tb \
 	  -Mdir $(BUILD_DIR)/exec_unit > $(BUILD_DIR)/exec_unit.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/exec_unit.log; exit 1; }
 
 # The same bench on the RAM macro tiles and their simulation model.
-$(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f syn/models/fakeregfile_128x64.v
+$(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f syn/models/fakeregfile_128x64.v \
+  dv/tb/amu_tb_fp.svh
 	$(VERILATOR) $(SIM_FLAGS) -DSYNTHESIS -I$(RTL_DIR) syn/models/fakeregfile_128x64.v -f $(RTL_LIST) \
 	  -f dv/unit/exec/tb.f --top-module amu_exec_tb -Mdir $(BUILD_DIR)/exec_unit_macro \
 	  > $(BUILD_DIR)/exec_unit_macro.log 2>&1 || { tail -40 $(BUILD_DIR)/exec_unit_macro.log; exit 1; }

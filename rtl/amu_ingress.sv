@@ -1,4 +1,3 @@
-// Request port with its credits, the ingress FIFO and the decode of the FIFO head.
 // Ingress FIFO behind the front buffer, and the decode of the FIFO head.
 module amu_ingress
   import amu_pkg::*;

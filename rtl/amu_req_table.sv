@@ -207,6 +207,8 @@ module amu_req_table
   `AMU_ASSERT(FreeOnlyInUse, free_valid |-> !free_q[entry_idx_t'(free_entry)])
   `AMU_ASSERT(CplInUse, cpl_i.valid |-> !free_q[entry_idx_t'(cpl_i.entry)])
   `AMU_ASSERT(LinkBehindInUse, link_i |-> alloc_i && !free_q[entry_idx_t'(link_prev_i)])
+  // Fast-path ops carry their operands in the issue, so only table issues read the payload RAM.
+  `AMU_ASSERT(PayloadReadOnlyForTable, e1_read_q |-> $past(issue_i.valid && issue_i.from_table))
   `AMU_ASSERT(TableIssueInUse,
               issue_i.valid && issue_i.from_table |-> !free_q[entry_idx_t'(issue_i.entry)])
   `AMU_ASSERT(EntryInRange, alloc_i |-> int'(alloc_entry_o) < ENTRIES)
