@@ -99,11 +99,20 @@ A request that hits a held line with an empty chain, and finds E1 free,
 issues straight from I2 without touching the payload RAM. This fast path sets
 the hit latency. Every other request appends to its line's chain and issues
 from the table in two stages. P1 picks a line from the registered ready
-vector (fills and snooped lines first, then round robin). P2 reads that line's
-head entry, drives the issue and advances the head. A line picked in two
-consecutive cycles takes its next head through a bypass, so one line can
-issue every cycle. P2 has priority for E1, and the fast path issues only in a
-cycle in which P2 does not.
+vector (fills and snooped lines first, then round robin) and registers the
+line's head entry with the pick, so P2 starts its table read from a flop. P2
+drives the issue and advances the head. A line picked in two consecutive
+cycles takes the next entry read in that cycle, so one line can issue every
+cycle. P2 has priority for E1, and the fast path issues only in a cycle in
+which P2 does not. The chains, the side chain, P2 and the shadow of E1 to E5
+are in amu_line_chain, and the CAM, intake, line states, allocation and
+fetch stay in amu_line_dir.
+
+Decode errors and barrier ops share a side chain. A side-chain op takes the
+fast path only when that chain is empty, so barrier ops reach the sync engine
+in arrival order. Barrier ops ignore their data, so the ingress puts the
+barrier number (and a flag for an address of 64 or more) in the operand,
+which reaches E2 through the issue or the payload RAM like any operand.
 
 .. list-table:: Timing of a hit on the fast path
    :header-rows: 1
@@ -164,8 +173,13 @@ Pipeline rules:
   places.
 - The integer ALU is a single-cycle loop through the forwarding mux (64-bit
   add or compare, select, forward), the critical path of the block.
-- An op whose lanes overlap an FP add in E2 to E4 waits at issue until the sum
-  can be forwarded, so FP adds to one lane run one per three cycles.
+- An FP add's sum exists only at the end of E4, and it is forwarded from E5
+  and the retire register like any result. So no op may issue onto a lane of
+  an FP add issued 1 or 2 cycles before it. P2 drops such an op and its line
+  stays ready, the fast path appends it to its chain instead, and the pick
+  passes over a line whose FP add issued in the last cycle while another line
+  is ready. FP adds to one lane run one per three cycles, and other lanes,
+  words and lines are not held (``fp_hold_other_line``).
 - A fill travels with the head op of its line. That op takes its word from
   the fill buffer and no forward, and in E5 writes all 512 bits whatever it
   did. No other op of the line issues before that write.
@@ -257,25 +271,72 @@ Coherent requester
   spend a credit of a channel before its grant is complete and the channel
   never fills up again before the drain.
 
-Synchronization engine and power
---------------------------------
+FP adder
+--------
 
-- Barrier arrivals and APB setup go through one engine in order, so setup is
-  applied between arrivals.
+amu_fp_add adds FP32 and BF16 in one datapath, because a BF16 value is the
+upper half of an FP32 value. Only the rounding point differs, so a BF16 sum
+is rounded once, at bit 16 of the FP32 fraction.
+
+- Stage 1 (E2, after the forwarding mux): unpack, NaN and infinity flags, both
+  exponent differences, swap.
+- Stage 2 (E3): a far path with the alignment shift (guard, round and sticky)
+  and a 27-bit add or subtract, and a near path for an effective subtract with
+  exponents at most 1 apart, which forms both differences and keeps the
+  positive one.
+- Stage 3 (E4): far path normalize by one bit and round, near path leading
+  zero count and normalize with no rounding, then the special cases. The
+  rounding increment runs across exponent and fraction together, so it also
+  gives subnormal to normal and overflow to infinity.
+
+exec copies the sum across the word (``{2{sum32}}`` or ``{4{sum16}}``) as it
+moves from E4 to E5, so the write of the op's own lanes and the forwarding
+from E5 see it. An FP add always writes.
+
+Synchronization engine
+----------------------
+
+amu_sync holds amu_barrier and amu_wait_monitor. Barrier ops and the compare
+of an address wait reach it in E2 as an ``amu_sync_op_t`` and get their
+answer in the same cycle. Parks and line writes reach the monitor in E3 as an
+``amu_mon_evt_t``, in program order, so a write right behind a wait always
+wakes it and a write ahead of it is seen by its compare through forwarding.
+
+- amu_barrier keeps 64 records and closes each op's read-modify-write in E2,
+  so arrivals to one barrier run at one per cycle.
+- A BAR_CONFIG or BAR_GEN write is tagged with the count of barrier ops seen
+  on the request port up to its access cycle, and applied when that many have
+  passed E2. Every arrival that came before the write is then applied before
+  it, however long it waited in the ingress FIFO or the side chain. Up to 8
+  writes wait in a queue. The port count runs one cycle behind the port,
+  from a register in amu_top, so the engine's clock gate can follow it.
+- Barrier completions and setups set a pending wake per barrier, sent one per
+  cycle round robin.
+- The monitor has ``min(32, LINES/2)`` keys. A park joins the key of its word
+  or barrier, or takes the lowest free key. Whether a wait can park is decided
+  in E2 and counts the park now in E3. The quota counts waits from their park
+  until their wake is queued.
+- A write, the release of the key's line to a snoop, a barrier wake and the
+  drain mark a key woken. A walker takes woken keys round robin, frees the
+  key as it takes its list, and queues one waiter per cycle.
 - Waiters are request table entries linked per key through the chain next
-  pointers. At most 96 are parked, so 32 entries stay free for other requests
-  and wakes.
+  pointers, last in first out. A parked wait's WOKEN response is written to
+  the result RAM when it parks, so a wake only pushes its entry into the done
+  queue through a second push port and never needs the RAM's write port.
+- Lines with a key are reported to the directory (``keyed_i``) and are never
+  evicted.
 
-Power
-~~~~~
+Power and drain
+---------------
 
 The always-on part is small. amu_ports holds link-up, every credit counter
 and the front buffers, which are the head register of the ingress FIFO and
 the snoop capture register. amu_apb_port completes APB transfers and
 registers the read data. With amu_reset_sync and amu_power_ctrl these are
 the only instances on ``clk_i``. Every other instance directly under amu_top
-runs on the clock of one amu_clock_gate (``g_gate[i].u_clock_gate``), and
-no flop sits in amu_top itself.
+runs on the clock of one amu_clock_gate (``g_gate[i].u_clock_gate``). The one
+flop in amu_top itself is the barrier-op count for the sync engine, which is
+always on.
 
 amu_power_ctrl gives each unit one enable bit (``unit_en_o``, indexed by
 ``amu_unit_e``). A unit is enabled in every cycle in which it has work and
@@ -621,16 +682,16 @@ Budgets
        half load. No cycle may be added between slot allocation, ReadUnique,
        Grant and slot release.
    * - under 5 % of flop-cycles with no traffic
-     - Only the always-on part is clocked when idle: 391 of 37,336 flops
-       (1.0 %) in the build without FP add and sync engine, counted from
-       the Yosys elaboration.
+     - Only the always-on part is clocked when idle: 398 flops in the default
+       build, counted from the Yosys elaboration (``scripts/flop_count.py``).
+       ``idle_power`` measured 0.947 % (``make test``).
    * - snoop answered within 32 cycles
      - We state 25 cycles. A lone dirty snoop that needs its forced op takes
        16: lookup 1, classify and force 1, pick and issue 2, E1 to E5 5, the
        read port refused up to 4, read 1, answer on the port 2. Each of the
        three other snoop trackers can cost one pick or read cycle, 3 in all,
        and up to three answers ahead of ours cost 2 cycles each, 6 in all.
-       ``snoop_bound`` measured 18 (``make test``).
+       ``snoop_bound`` measured 16 (``make test``).
 
 Busy lines are bounded by the 128 entries plus the 40 lines in writeback, so
 with 256 lines there is always a line the evictor can take.

@@ -4,12 +4,14 @@ Tresco-AMU design review
 Each row is a case that broke the architecture, worked through by hand step by
 step, with its severity, the fix we took and the test or run that covers it.
 DR1 to DR14 were found before design work started and DR15 to DR20 in a second
-pass over the fixed architecture. D1 to D3 are places where the design departs
-from the architecture those cases were found against.
+pass over the fixed architecture. DR21 to DR23 were found by tests, and DR24
+to DR30 while the FP adder, the sync engine and power control were designed.
+D1 to D4 are places where the design departs from the architecture those
+cases were found against.
 
 Tests are top-level tests unless marked (unit). A test marked not written yet
-covers a part that is not built, and its rule is already in the Tresco-AMU
-interface specification.
+does not exist, and its rule is already in the Tresco-AMU interface
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -52,7 +54,8 @@ interface specification.
      - Line store write mask of four 16-bit lanes per word. Ops write their
        own lanes, and hazards and forwarding are per lane.
      - ``exec_unit`` (unit), lanes phase: integer halves of one word and
-       adjacent words. FP lanes: not written yet.
+       adjacent words, and the FP lanes phase. ``fp_int_mix``,
+       ``same_line_fp_lanes``.
    * - DR5
      - An op reads the RAM in the cycle an older op writes the same word, and
        the writer has left the pipeline by the reader's E2. Neither the RAM
@@ -61,7 +64,8 @@ interface specification.
      - Forwarding from E3, E4, E5 and a retire register that holds the write
        made in the cycle of the read.
      - ``exec_unit`` (unit), spacing phase: spacings 1 to 6 for integer
-       ops. FP spacings: not written yet.
+       ops, FP adds at spacings 3 to 6 on one lane. ``fp_int_mix`` at
+       distances 1 to 4.
    * - DR6
      - A snoop finds L held with an empty chain. A request to L in I2 a cycle
        later fast-paths and writes after the snoop read the data. The update
@@ -87,8 +91,8 @@ interface specification.
      - Link-up outputs per side, peers zero their credits while low. PREADY
        low until the synchronized reset releases. An APB drain before a
        planned reset. The loss without drain is specified.
-     - ``reset_mid_traffic``, ``reset_first_cycle``. ``drain`` is written
-       and fails, because the drain is not built.
+     - ``reset_mid_traffic``, ``reset_first_cycle``, ``drain``,
+       ``drain_reset_first_cycle``, ``regs_fields``.
    * - DR9
      - Our WriteBack crosses a snoop for L. The home acks the WriteBack before
        the snoop reaches our CAM, a chained request refetches L, and the
@@ -103,14 +107,14 @@ interface specification.
      - medium
      - A unit's enable rises from the front buffer's registered valid in the
        cycle its first input arrives.
-     - ``hit_latency_idle`` after 40 and 1,000 quiet cycles. With gating
-       built: not written yet.
+     - ``hit_latency_idle`` after 40 and 1,000 quiet cycles with every gate
+       closed, ``idle_gate_races``.
    * - DR11
      - FP ops wrote and answered in E5, so an FP hit took 8 cycles, and
        integer ops held behind FP writes missed 6 cycles too.
      - high
      - Every op answers from E3 with its old value and writes in E5.
-     - ``hit_latency_opcodes`` (integer and error responses).
+     - ``hit_latency_opcodes`` (every opcode, FP add included).
        ``hit_latency_fp_background``: not written yet.
    * - DR12
      - Mixed FP and integer ops on one line ran at 0.67 to 0.75 per cycle,
@@ -118,7 +122,7 @@ interface specification.
      - medium
      - One E5 write stage and lane masks. Only FP adds to the same lane wait,
        one per 3 cycles.
-     - ``same_line_stream``. ``same_line_fp_lanes``: not written yet.
+     - ``same_line_stream``, ``same_line_fp_lanes``.
    * - DR13
      - One-cycle issue needs a 256-way pick, a head mux, an entry read,
        hazard checks and the chain update, about 2.35 ns against 1.876 ns.
@@ -126,8 +130,7 @@ interface specification.
      - Two-stage issue, P1 picks a line from the registered ready vector and
        P2 reads and advances its head, with a bypass for a line picked twice
        in a row.
-     - ``same_line_stream``. Timing of the issue path in ``make synth``: not
-       run yet.
+     - ``same_line_stream``. ``make synth``, see DR30.
    * - DR14
      - A line stays Evicting about 64 cycles, so the cold stream needs about
        32 lines Evicting. Keeping 8 lines Invalid holds it to about 0.38 per
@@ -178,7 +181,7 @@ interface specification.
      - high
      - Drain start wakes every monitor key, and while draining a wait that
        would park is answered NOT_PARKED.
-     - ``drain_parked_waiter``: not written yet.
+     - ``drain_parked_waiter``, ``wait_drain``.
    * - DR19
      - The fabric still holds request credits when the drain starts. After
        DRAIN_DONE it spends one on an add, the flit sits in the ingress FIFO,
@@ -187,7 +190,7 @@ interface specification.
      - The fabric returns every unspent credit with a CREDIT_RETURN flit. The
        drain performs everything in the FIFO and completes only with all
        request credits back and the FIFO empty.
-     - ``drain_unspent_credits``: not written yet.
+     - ``drain_ingress_credits``.
    * - DR20
      - Every cold fetch needs an eviction that holds a writeback id about 64
        cycles. 32 ids give 32 / 64 = 0.500 per cycle, below the 0.516 of the
@@ -207,14 +210,14 @@ interface specification.
      - The drain needs the fabric to return its unspent request credits with
        CREDIT_RETURN flits (opcode 0xF), for DR19.
      - ``credit_return`` (outside a drain the credit comes back).
-       ``drain_unspent_credits``: not written yet.
+       ``drain_ingress_credits``.
    * - D3
      - The default build must include FP add and the sync engine.
      - none
-     - FP_EN and SYNC_EN default to 0 in amu_top until amu_fp_add and
-       amu_sync land, so the default build claims no feature it lacks.
-     - ``decode_errors`` and ``regs`` in the build without either. The
-       other three builds: not run yet.
+     - FP_EN and SYNC_EN default to 1. Lint, elab and test cover all four
+       builds.
+     - ``decode_errors``, ``regs``, ``sync_absent`` and ``random`` on the
+       builds without FP add, without the sync engine and without either.
    * - DR21
      - Found by ``cold_line_stream``. A fill buffer stays busy about 11
        cycles from the Grant beat to its credit coming back, so 4 buffers
@@ -240,3 +243,75 @@ interface specification.
      - The rule counts the requests the unit has taken in, which the port
        shows through the request credits it has returned.
      - ``snoop_forward_progress``, ``snoop_bound``, ``random``.
+   * - DR24
+     - Barrier ops travel through issue and the pipeline, but no issue field
+       carries the address. A barrier op that waits in the side chain leaves
+       it with only its payload, so the sync engine does not know which
+       barrier it names.
+     - high
+     - Barrier ops ignore their data, so the ingress puts the barrier number
+       and an out-of-range flag in the operand, which every issue carries.
+     - ``barrier_basic``, ``sync_random`` (many barriers).
+   * - DR25
+     - Two arrivals to barrier B. The first finds E1 taken and joins the side
+       chain. The second finds E1 free in I2 and takes the fast path, so it
+       joins the generation first and the answers swap.
+     - high
+     - A side-chain op takes the fast path only while the side chain is
+       empty.
+     - ``barrier_generation_wrap``, ``sync_random``.
+   * - DR26
+     - A barrier setup is applied at its APB access cycle. An arrival that
+       reached the port 20 cycles earlier still waits in the ingress FIFO
+       behind a full table, so it is applied after the setup, against the
+       8-cycle window.
+     - medium
+     - Each setup is tagged with the count of barrier ops seen at the port and
+       applied once that many have passed E2. Up to 8 setups wait.
+     - ``barrier_setup_race`` (offsets -12 to +12). Under a full table: not
+       written yet.
+   * - DR27
+     - FP adds stream to one lane of line A beside an integer stream to line
+       B. P2 holds A's next add behind the last one, and the pick keeps
+       choosing A, so B issues in fewer than half the cycles (0.816 per
+       cycle measured).
+     - medium
+     - P2 drops a held op and its line stays ready, and the pick passes over a
+       line whose FP add issued in the last cycle while another line is ready.
+     - ``fp_hold_other_line`` (0.999 per cycle).
+   * - DR28
+     - A peer returns a credit while the unit that counts it is gated, and the
+       credit is lost. Later the unit waits forever for a credit the peer
+       thinks it has given.
+     - high
+     - Every credit counter and both front buffers are in the always-on
+       amu_ports. A beat that arrives for a gated unit raises its enable for
+       the next edge.
+     - ``gated_credits``, ``idle_gate_races``, ``power_random``.
+   * - DR29
+     - The setup order of DR26 counts barrier ops in the cycle they are on the
+       port. The sync engine is gated then, because its enable only rises from
+       registered state, so the count misses the op and a later setup is
+       applied too early.
+     - medium
+     - The count runs one cycle behind the port from an always-on register,
+       which also raises the engine's enable.
+     - ``barrier_setup_race``, ``power_random``.
+   * - DR30
+     - Found by ``make synth``. P2 read the picked line's head, then that
+       entry's next pointer, compared it with the tail and updated 256 ready
+       bits in one cycle, -115.7 ps at the slow corner.
+     - high
+     - The head entry is registered with the pick, the I2 and P2 slots are
+       one-hot, and the snoop answer no longer waits for the issue decision.
+       The worst path is now the snoop release into the 256 ready bits,
+       -130.6 ps. This was the second attempt at the clock, and the miss is
+       listed as a known issue.
+     - ``make synth``.
+   * - D4
+     - Parked waits and held lines are not work for the clock gates.
+     - none
+     - A parked wait holds its request table entry, and an entry in use is
+       work, so with a wait parked every unit stays clocked. Listed as a
+       known issue.
+     - ``idle_power`` measures with nothing parked.

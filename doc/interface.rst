@@ -587,6 +587,15 @@ registers.
 - A barrier setup (a write of BAR_CONFIG) sets the arrival count to 0 and
   wakes the barrier's waiters. A write of BAR_GEN sets the generation, keeps
   the arrival count and wakes the waiters. Both are applied between arrivals.
+- A setup write is applied after every barrier op that was valid on the
+  request port up to its APB access cycle, and before every later one, however
+  long those ops wait inside the unit. Up to 8 setup writes can wait for
+  earlier barrier ops. A ninth makes the oldest apply at once, ahead of the
+  ops it waited for.
+- While a setup write waits, the barrier registers show the selected barrier
+  as the waiting writes will leave it. BAR_CONFIG and BAR_GEN read the value
+  last written, and BAR_STATUS reads 0 after a BAR_CONFIG write. The waiters
+  are woken once the write is applied.
 
 The wait monitor has 32 keys. A key is an 8-byte word of a held line
 (WAIT_ADDR, the aligned 8-byte word that contains the waited word) or a
@@ -1023,8 +1032,11 @@ The drain lets software reset the unit with nothing lost. It runs as follows:
    FIFO, and write back or evict every held line, whatever
    ``EVICT_LOW_WATER`` says. Snoops are answered as usual.
 4. STATUS.DRAIN_DONE sets once all 8 request credits are back with us, the
-   ingress FIFO is empty, no request table entry is in use and no line is
-   held, being fetched or being given back. It stays set until reset.
+   ingress FIFO is empty, no request table entry is in use, no line is held,
+   being fetched or being given back, no snoop is in progress, and every REQ,
+   WB and SRSP credit is back with us. A peer's full count on a channel is
+   taken as the most credits we have held on it since link-up. DRAIN_DONE
+   stays set until reset.
 5. Software resets the unit. No request and no line data is lost. Registers
    and barrier state return to their reset values, so barriers are set up
    again.
@@ -1062,8 +1074,10 @@ fabric sends whenever it holds a request credit.
      - ``same_line_stream``
    * - FP adds on one line
      - FP adds to one lane: one per 3 cycles. FP adds to different lanes of
-       one word, and integer ops mixed with FP adds to other lanes: one per
-       cycle, measured as above.
+       one word, FP adds that rotate over the words of one line, and integer
+       ops mixed with FP adds to other lanes: one per cycle, measured as
+       above. A stream that uses a lane again within 3 ops runs at the lane
+       rate.
      - ``same_line_fp_lanes``
    * - 0.5 atomics per cycle to cold lines
      - 2,256 or more ops, each to a line never used before. The home answers
@@ -1072,6 +1086,11 @@ fabric sends whenever it holds a request credit.
        and SRSP 8 receive entries. Ops divided by cycles, over the 2,000
        responses that follow the first 256, is at least 0.5.
      - ``cold_line_stream``
+   * - barrier arrivals to one barrier
+     - 1,024 arrivals to one enabled barrier, sent whenever a request credit
+       is held. Arrivals divided by cycles from the first to the last of
+       their responses is at least 0.99.
+     - ``barrier_arrival_rate``
    * - idle power
      - No traffic. Starting 64 cycles after the last response, over 10,000
        cycles, enabled flop-cycles divided by all flop-cycles is under 5 %.

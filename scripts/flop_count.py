@@ -12,7 +12,7 @@ import sys
 FEATURES = [(0, 0), (0, 1), (1, 0), (1, 1)]
 FLOP_TYPES = re.compile(r"^\$_?(a|s)?(l)?dff(e|sr|sre)?")
 PROBE = "u_power_ctrl.unit_en_o"
-SECTION = "Synchronization engine and power"
+SECTION = "Power and drain"
 
 
 # ELABORATION

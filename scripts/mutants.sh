@@ -182,6 +182,15 @@ run_row() {
   dir=build/mutants/$id
   rm -rf "$dir"
   mkdir -p "$dir"
+  # A row claimed equivalent is proved again with eqy instead of simulated.
+  if [[ ${field[7]:-} == equivalent:* ]]; then
+    if "$repo/scripts/mutant_eqy.sh" "$id" < /dev/null > "$dir/log" 2>&1 \
+        && grep -q "DONE (PASS" "$dir/log"; then
+      result=equivalent
+    fi
+    printf '%s\t%s\t%s\n' "$id" "$result" "eqy" > "$dir/result"
+    return
+  fi
   cp -r rtl "$dir/rtl"
   if [[ $file != rtl/* ]] || ! OLD=$old NEW=$new awk -v n="$line" '
       NR == n && (i = index($0, ENVIRON["OLD"])) {
@@ -221,6 +230,7 @@ done < "$table"
 printf '%s\0' "${rows[@]}" | xargs -0 -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_row "$1"' _ {}
 
 # A survivor with a reason in the waiver column is waived, two at most. A
+# row whose reason starts with "equivalent:" passes only if eqy proves it. A
 # mutant named in dv/known_issues.list is reported but does not fail the run.
 known=$(grep -v '^\s*#' dv/known_issues.list 2>/dev/null | awk '{print $1}')
 passed=0
@@ -232,7 +242,7 @@ for row in "${rows[@]}"; do
   id=${field[0]}
   waiver=${field[7]:-}
   line=$(cat "build/mutants/$id/result" 2>/dev/null || printf '%s\terror\t-\n' "$id")
-  if [[ $line == *$'\t'killed$'\t'* ]]; then
+  if [[ $line == *$'\t'killed$'\t'* || $line == *$'\t'equivalent$'\t'* ]]; then
     passed=$((passed + 1))
     echo "$line"
   elif [[ $line == *$'\t'survived$'\t'* && -n $waiver ]]; then

@@ -412,6 +412,7 @@ class amu_tb_tests;
       "barrier_basic": test_barrier_basic();
       "barrier_generation_wrap": test_barrier_generation_wrap();
       "barrier_setup_race": test_barrier_setup_race();
+      "barrier_wakes_together": test_barrier_wakes_together();
       "barrier_arrival_rate": test_barrier_arrival_rate();
       "wait_addr": test_wait_addr();
       "wait_barrier": test_wait_barrier();

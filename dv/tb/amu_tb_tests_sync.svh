@@ -490,6 +490,52 @@
     finish();
   endtask
 
+  // WAKES OF TWO BARRIERS IN ONE CYCLE
+  // A setup of barrier 45 waits for an arrival that completes barrier 20, so
+  // both are applied in one cycle and both barriers' waiters are woken.
+  task automatic test_barrier_wakes_together();
+    int unsigned both = 0;
+    need_sync();
+    start();
+    env.sink.resize(16);
+    bar_setup(20, 1'b1, 1);
+    for (int lead = 2; lead <= 3; lead++) begin
+      int unsigned target;
+      int unsigned parked;
+      amu_op first;
+      amu_op wait_first;
+      amu_op wait_second;
+      amu_apb_xfer x;
+      bar_setup(45, 1'b1, 2);
+      wait_first = wait_bar(20, bar_generation(20));
+      wait_second = wait_bar(45, bar_generation(45));
+      send(wait_first);
+      send(wait_second);
+      note_parked('{wait_first, wait_second}, 50, parked);
+      target = env.cycle + 30;
+      first = arrive(20);
+      send(first, target - lead);
+      wait_cycles(target - 1 - env.cycle);
+      x = env.apb.push(1'b1, REG_BAR_GEN, 32'(bar_generation(45)));
+      while (!x.done) @(env.tick);
+      if (x.end_cycle != target || first.arrival != target - lead)
+        tb_fail($sformatf(
+                "stimulus slipped: APB access in cycle %0d for %0d, arrival in %0d for %0d",
+                x.end_cycle,
+                target,
+                first.arrival,
+                target - lead
+                ));
+      if (parked == 2) both++;
+      expect_answer(wait_first, ST_WOKEN, wake_within(2), "WAIT_BARRIER at completion");
+      expect_answer(wait_second, ST_WOKEN, wake_within(2), "WAIT_BARRIER at BAR_GEN");
+      wait_quiet();
+    end
+    if (both == 0) tb_fail("no run had both waits parked, so no wake was tested");
+    sync_summary();
+    finish();
+  endtask
+
   // ARRIVAL RATE
   task automatic test_barrier_arrival_rate();
     int unsigned n = knob("OPS", 1024);

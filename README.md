@@ -1,20 +1,24 @@
 # Tresco-AMU
 
-Tresco-AMU is a far-atomics unit for one home slice of a coherent mesh. Cores send it atomic operations
-over a credited request port. It holds the lines it works on Unique in its own 16 KB line store, obtains
-and returns ownership from the home directory over a second port, and answers on a credited response port.
+Tresco-AMU is a far-atomics and synchronization unit for one home slice of a coherent mesh. Cores send
+it integer and FP atomics, barrier arrivals and waits over a credited request port. It holds the lines it
+works on Unique in its own 16 KB line store, obtains and returns ownership from the home directory over a
+second port, answers on a credited response port, and gates the clock of every unit that has no work.
 
 ```
- request port ──► amu_ingress ──► amu_line_dir (tag CAM, line states, chains, evictor)
- (credits)                              │
-                                        ▼
-                 amu_req_table ◄──► amu_exec ──► amu_line_store (8 banks, 16-bit lane masks)
-  response ◄──── (entries, issue,       │                ▲
-  port            responses)            ▼                │
-                                   amu_coh_req ◄─────────┘──► home port
-                                   (fetch, fill, writeback,    (REQ, WB, SRSP / GNT, RSP, SNP)
-                                    retry, snoop)
-  APB4 ──► amu_regs ──► irq_o
+ request port ──► amu_ports ──► amu_ingress ──► amu_line_dir + amu_line_chain
+ (credits,        (front buffers,                (tag CAM, line states, chains, issue, evictor)
+  always on)       every credit)                        │
+                                                        ▼
+                    amu_req_table ◄───────────────► amu_exec ──► amu_line_store (8 banks, 16-bit lanes)
+  response ◄─────── (entries, payload, responses)   │   │  ▲            ▲
+  port                     ▲                        │   │  └ amu_fp_add │
+                           │                        │   ▼               │
+                       amu_sync ◄───────────────────┘  amu_coh_req ◄────┘──► home port
+                       (amu_barrier, amu_wait_monitor)  (fetch, fill, writeback,  (REQ, WB, SRSP /
+                           ▲                             retry, snoop)             GNT, RSP, SNP)
+  APB4 ──► amu_apb_port ──► amu_regs ──► irq_o
+           amu_power_ctrl ──► one amu_clock_gate per unit
 ```
 
 ## Features
@@ -22,14 +26,16 @@ and returns ownership from the home directory over a second port, and answers on
 | feature | state |
 |---|---|
 | Integer atomics (swap, CAS, add, and, or, xor, signed and unsigned min and max, 32 and 64 bits) | built and tested at the top level |
-| Ownership: ReadUnique, Grant, Grant with error, GrantAck, WriteBack, Evict, WbAck | built and tested at the top level |
-| Decode errors, error status, first-error capture and interrupt | built and tested at the top level |
-| Retry on the home port, with the configured backoff | built and tested at the top level |
+| FP32 and BF16 atomic add, round to nearest even, subnormals in full (FP_EN) | built, unit bench on 253,840 softfloatpy vectors, tested at the top level |
+| Ownership: ReadUnique, Grant, Grant with error, GrantAck, WriteBack, Evict, WbAck, Retry with backoff | built and tested at the top level |
 | Snoops: close at lookup, one forced op for forward progress, release within 25 cycles | built and tested at the top level |
-| FP32 and BF16 atomic add | not built |
-| Barriers and wait-on-address monitor | not built |
-| Power control and idle clock gating | not built |
-| Drain command | not built |
+| 64 barriers and the 32-key wait-on-address monitor (SYNC_EN) | built and tested at the top level |
+| Clock gate per unit, idle after 32 quiet cycles, wake without a lost beat | built and tested at the top level |
+| Drain command, then a reset that loses nothing | built and tested at the top level |
+| APB4 registers, error status, first-error capture and interrupt | built and tested at the top level |
+
+FP_EN and SYNC_EN default to 1. Each can be set to 0, and then its opcodes are answered ERR_UNSUPPORTED.
+Lint, elaboration and the test list cover all four builds.
 
 ## Build and test
 
@@ -41,12 +47,15 @@ make lint test elab mutants
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each shipped build; waivers with reasons in `lint/waivers.vlt` |
-| `make test` | top-level tests of `dv/tests.list` and the execute pipeline's unit bench, with assertions on |
-| `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on the four FP_EN/SYNC_EN builds; waivers with reasons in `lint/waivers.vlt` |
+| `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
+| `make test` | the tests of `dv/tests.list` on five builds (`default`, `small`, `nofp`, `nosync`, `base`) and the unit benches of the execute pipeline and the FP adder, with assertions on |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants.tsv`, each on a copy of `rtl/` |
 | `make model` | rumur protocol and pipeline models in `model/` (outside CI) |
 | `make synth` | OpenROAD flow synthesis for ASAP7 and a slow-corner timing report (outside CI) |
+
+The FP vectors in `dv/tests/cases/` are generated by `dv/gen_fp_vectors.py` with softfloatpy, and
+`dv/tb/amu_tb_flops.svh` by `scripts/flop_count.py` with Yosys. Neither generator runs in CI.
 
 ## Measured results
 
@@ -54,31 +63,33 @@ Figures from `make test`, default build, home latency 60 cycles.
 
 | target | required | measured | test |
 |---|---|---|---|
-| line-store hit, request to response | at most 6 cycles | 6 cycles, also after 40 and 1,000 idle cycles | `hit_latency_opcodes`, `hit_latency_idle` |
+| line-store hit, request to response | at most 6 cycles | 6 cycles for every opcode, also after 40 and 1,000 idle cycles with every gate closed | `hit_latency_opcodes`, `hit_latency_idle` |
 | same-line stream after the first fill | 1 per cycle | 1.000 per cycle over 1,000 ops | `same_line_stream` |
+| FP adds to one lane | 1 per 3 cycles | 0.334 per cycle, FP32 and BF16 | `same_line_fp_lanes` |
+| FP adds to other lanes of one word, over the words of one line, and beside integer ops | 1 per cycle | 1.000 per cycle in each stream | `same_line_fp_lanes` |
 | distinct cold lines | 0.5 per cycle | 0.519 per cycle over 2,304 ops (0.515 after the first 256) | `cold_line_stream` |
-| snoop answered, snoop to answer on the ports | the stated 25 cycles | 18 cycles worst seen | `snoop_bound` |
-| clock enables with no traffic | under 5 % of flop-cycles | not measured, power control not built | none |
+| arrivals to one barrier | 1 per cycle | 1.000 per cycle over 1,024 arrivals | `barrier_arrival_rate` |
+| clock enables with no traffic | under 5 % of flop-cycles | 0.947 % | `idle_power` |
+| snoop answered, snoop to answer on the ports | the stated 25 cycles | 16 cycles worst seen | `snoop_bound` |
 
-`make synth` (full size, FP add and the sync engine not yet in the design) gives 294,501 cells and 23
-register-file macros. At the slow corner, before placement and with ideal clocks, the worst setup slack is
--115.7 ps against the 1,876 ps clock. Every failing endpoint is in the issue stage of `amu_line_dir`: the
-path from the picked slot through its head entry, the request table's next pointer and the tail compare
-to the 256 ready bits. `make model` runs both models clean: 2,850,176 states for the protocol model and
-446,516 for the pipeline model, each under five minutes.
+SYNTH_RESULTS
+
+`make model` ran both protocol models clean in an earlier run: 2,850,176 states for the protocol model
+and 446,516 for the pipeline model, each under five minutes. It was not run again after the sync engine
+and power control were added, and neither model covers them.
 
 ## Known issues
 
 Tests listed in `dv/known_issues.list` run in every `make test` and are reported, but do not fail it.
+The list is empty.
 
 | item | reason |
 |---|---|
-| `drain` fails | the drain command is not built |
-| FP_EN and SYNC_EN default to 0 | the FP adder and the synchronization engine are not built; setting either to 1 stops elaboration, so only the build without both is linted and tested |
-| power control, barriers, wait monitor, FP add | not built |
-| idle-power target | not measured, power control is not built |
-| 533 MHz at the slow corner | missed by 115.7 ps on the issue path (`make synth`); the head entry and its next pointer must be read a stage earlier |
-| layout | not run: the full design is far over the 40,000 cells the flow takes in one piece, and even the small build synthesizes to about 98,000 cells |
-| mutants M18 and M21 survive | M18 only adds payload RAM reads on the fast path, which no port shows. M21 changes the issue stage only in a cycle where the snoop hold meets a valid P2 op, which no test has reached and which is not yet shown equivalent. M12 is waived as equivalent (`dv/mutants.tsv`) |
+| 533 MHz at the slow corner | missed by 130.6 ps (`make synth`). The worst path runs from the snoop release through the line states into the 256 ready bits of the issue pick. This is the second attempt at the clock; the first missed by 115.7 ps on the head, next-pointer and tail path, which is gone |
+| parked waits keep the units clocked | a parked wait holds its request table entry, and an entry in use counts as work, so the clock gates stay open while any wait is parked. `idle_power` measures with nothing parked |
+| layout | not run: the design is far over the 40,000 cells the flow takes in one piece |
 | formal proofs, coverage | not run in CI yet |
-| snoop bound of 25 cycles | derived for the design, not shown to be reached; the tests saw 18 |
+| snoop bound of 25 cycles | derived for the design, not shown to be reached; the tests saw 16 |
+| barrier setups | at most 8 setup writes can wait for earlier barrier ops; a ninth applies the oldest at once. A barrier flit that the ingress drops (one sent without a credit) is still counted and holds back later setups |
+| drain of a few idle lines | the evictor's sweep gives back about one line per 32 cycles when few lines are held (`drain_idle_lines`); no drain time is specified |
+| mutants | M12 is waived as equivalent (`dv/mutants.tsv`) |
