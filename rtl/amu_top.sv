@@ -504,6 +504,11 @@ module amu_top
         .read_status_o(bar_read_status),
         .busy_o       (sync_busy)
     );
+
+    // A gated engine sees no op, event, setup or counted port op.
+    `AMU_ASSERT(SyncGatedIdle,
+                !unit_en[UNIT_SYNC] |-> !sync_op.valid && !mon_evt.valid && !line_release.valid && !bar_setup.valid && !port_barrier_op_q,
+                clk_i, rst_n)
   end else begin : g_no_sync
     // The engine's gate stays in the vector so enable indices do not move.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -660,10 +665,6 @@ module amu_top
   `AMU_ASSERT(
       RegsGatedIdle,
       !unit_en[UNIT_REGS] |-> !(apb_psel_i && apb_penable_i && apb_ready) && !err_evt.valid && !proto_err && !port_proto_err,
-      clk_i, rst_n)
-  `AMU_ASSERT(
-      SyncGatedIdle,
-      SYNC_EN && !unit_en[UNIT_SYNC] |-> !sync_op.valid && !mon_evt.valid && !line_release.valid && !bar_setup.valid && !port_barrier_op_q,
       clk_i, rst_n)
   `AMU_ASSERT(DrainDoneMeansEmpty, drain_done |-> drain, clk_i, rst_n)
 
