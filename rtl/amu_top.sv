@@ -61,11 +61,13 @@ module amu_top
 
   // RESET
   logic rst_n;
+  logic released;
 
   amu_reset_sync u_reset_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rst_no    (rst_n),
+      .released_o(released)
   );
 
   // CLOCK GATES
@@ -549,7 +551,7 @@ module amu_top
   amu_apb_port u_apb_port (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
-      .released_i   (rst_n),
+      .released_i   (released),
       .apb_paddr_i  (apb_paddr_i),
       .apb_pwdata_i (apb_pwdata_i),
       .apb_psel_i   (apb_psel_i),
