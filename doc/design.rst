@@ -428,7 +428,7 @@ Types are from amu_pkg. Every unit also has ``clk_i`` and ``rst_ni``.
    * - grant_i
      - in
      - amu_grant_evt_t
-     - Grant taken into a fill buffer, or Grant with error
+     - Grant taken into a fill buffer, or Grant with error, with its line address
    * - evict_o, evict_ready_i
      - out, in
      - amu_evict_req_t

@@ -185,6 +185,7 @@ module amu_coh_req
       grant_q.valid <= gnt_accept;
       if (gnt_accept) begin
         grant_q.slot <= gnt_slot;
+        grant_q.line_addr <= gnt_line_addr;
         grant_q.error <= home_gnt_flit_i.error;
         grant_q.fill_idx <= fill_free_idx;
       end

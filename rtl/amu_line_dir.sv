@@ -447,7 +447,7 @@ module amu_line_dir
 
   // Requests still queued at the port for a failed line fail with it.
   assign fail_line_o.valid = grant_i.valid && grant_i.error;
-  assign fail_line_o.line_addr = tag_q[slot_idx_t'(grant_i.slot)];
+  assign fail_line_o.line_addr = grant_i.line_addr;
   assign evt_oh = slot_bit(line_evt_i.valid, slot_idx_t'(line_evt_i.slot));
   assign wb_oh = slot_bit(wb_ack_i.valid, slot_idx_t'(wb_ack_i.slot));
   assign evict_oh = slot_bit(evict_o.valid, slot_idx_t'(evict_o.slot));
@@ -735,6 +735,8 @@ module amu_line_dir
   `AMU_ASSERT(
       GrantToFetching,
       grant_i.valid |-> state_q[slot_idx_t'(grant_i.slot)] == LINE_FETCHING && !failed_q[slot_idx_t'(grant_i.slot)])
+  `AMU_ASSERT(GrantLineIsTag,
+              grant_i.valid |-> grant_i.line_addr == tag_q[slot_idx_t'(grant_i.slot)])
   `AMU_ASSERT(WbAckToEvicting,
               wb_ack_i.valid |-> state_q[slot_idx_t'(wb_ack_i.slot)] == LINE_EVICTING)
   `AMU_ASSERT(

@@ -258,10 +258,11 @@ package amu_pkg;
   } amu_fetch_req_t;
 
   typedef struct packed {
-    logic      valid;
-    slot_t     slot;
-    logic      error;
-    fill_idx_t fill_idx;
+    logic       valid;
+    slot_t      slot;
+    line_addr_t line_addr;
+    logic       error;
+    fill_idx_t  fill_idx;
   } amu_grant_evt_t;
 
   typedef struct packed {
