@@ -229,6 +229,9 @@ tail, a count of ops in flight and a monitor key flag.
 - A miss that finds no Invalid slot waits in I2 for the next WbAck.
 - A request that hits an Evicting line chains on it, and the WbAck turns the
   slot into a fetch of the same line.
+- The tags are held in flops for the CAM. A copy in RAM serves the evictor,
+  which reads its candidate's tag when the sweep picks it. A tag is only
+  written when an Invalid slot is allocated, so the copy is never stale.
 
 Coherent requester
 ------------------

@@ -14,7 +14,9 @@ module amu_evictor
     input logic [LINES-1:0] evict_ok_i,  // held, idle, unpinned, empty chain
     input logic [LINES-1:0] use_i,
     input logic [LINES-1:0] dirty_i,
-    input line_addr_t tag_i[LINES],
+    input logic tag_wr_i,  // tag written on allocation
+    input slot_t tag_wr_slot_i,
+    input line_addr_t tag_wr_line_i,
     input logic i1_valid_i,
     input line_addr_t i1_line_i,
     input logic evict_ready_i,
@@ -39,17 +41,16 @@ module amu_evictor
   end
 
   // STAGE A SWEEP
-  ptr_t                 ptr_q;
-  logic                 sweep;
-  slot_idx_t            win_base;
-  logic       [WIN-1:0] cand;
-  logic       [WIN-1:0] cand_first;
-  win_idx_t             cand_idx;
-  slot_idx_t            cand_slot;
+  ptr_t                ptr_q;
+  logic                sweep;
+  slot_idx_t           win_base;
+  logic      [WIN-1:0] cand;
+  logic      [WIN-1:0] cand_first;
+  win_idx_t            cand_idx;
+  slot_idx_t           cand_slot;
 
-  logic                 hold_valid_q;
-  slot_idx_t            hold_slot_q;
-  line_addr_t           hold_tag_q;
+  logic                hold_valid_q;
+  slot_idx_t           hold_slot_q;
 
   assign sweep = run_i && evict_ready_i;
 
@@ -84,7 +85,6 @@ module amu_evictor
       ptr_q        <= '0;
       hold_valid_q <= 1'b0;
       hold_slot_q  <= '0;
-      hold_tag_q   <= '0;
     end else begin
       if (sweep && WINDOWS > 1) begin
         ptr_q <= ptr_q + ptr_t'(1);
@@ -92,10 +92,32 @@ module amu_evictor
       hold_valid_q <= sweep && (|cand);
       if (sweep && (|cand)) begin
         hold_slot_q <= cand_slot;
-        hold_tag_q  <= tag_i[cand_slot];
       end
     end
   end
+
+  // TAG COPY
+  // The directory keeps its tags in flops for the CAM. This copy serves the
+  // one read by slot, which lands in the cycle the candidate is held. A held
+  // line is never the slot being allocated, so the copy is never stale.
+  line_addr_t hold_tag;
+
+  amu_ram_1r1w #(
+      .DEPTH     (LINES),
+      .WIDTH     (LINE_ADDR_W),
+      .LANE_W    (LINE_ADDR_W),
+      .FLOP_ARRAY(LINES * LINE_ADDR_W <= 4096)
+  ) u_tag_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_en_i     (sweep && (|cand)),
+      .rd_addr_i   (cand_slot),
+      .rd_data_o   (hold_tag),
+      .wr_en_i     (tag_wr_i),
+      .wr_addr_i   (slot_idx_t'(tag_wr_slot_i)),
+      .wr_lane_en_i(1'b1),
+      .wr_data_i   (tag_wr_line_i)
+  );
 
   // STAGE B CHECK AND SEND
   // The candidate is checked against this cycle's records and against the
@@ -103,9 +125,9 @@ module amu_evictor
   always_comb begin
     evict_o = '0;
     evict_o.valid     = hold_valid_q && run_i && evict_ready_i && evict_ok_i[hold_slot_q]
-        && !(i1_valid_i && (i1_line_i == hold_tag_q));
+        && !(i1_valid_i && (i1_line_i == hold_tag));
     evict_o.slot = slot_t'(hold_slot_q);
-    evict_o.line_addr = hold_tag_q;
+    evict_o.line_addr = hold_tag;
     evict_o.dirty = dirty_i[hold_slot_q];
   end
 
