@@ -229,9 +229,10 @@ tail, a count of ops in flight and a monitor key flag.
 - A miss that finds no Invalid slot waits in I2 for the next WbAck.
 - A request that hits an Evicting line chains on it, and the WbAck turns the
   slot into a fetch of the same line.
-- The tags are held in flops for the CAM. A copy in RAM serves the evictor,
-  which reads its candidate's tag when the sweep picks it. A tag is only
-  written when an Invalid slot is allocated, so the copy is never stale.
+- The tags are held in flops for the CAM. Two copies in RAM serve the reads
+  by slot. The evictor reads its candidate's tag when the sweep picks it, and
+  every WbAck reads its line's tag a cycle ahead of the refetch. A tag is only
+  written when an Invalid slot is allocated, so neither copy is ever stale.
 
 Coherent requester
 ------------------

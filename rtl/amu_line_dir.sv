@@ -592,13 +592,36 @@ module amu_line_dir
   assign refetch_valid_d = wb_refetch;
   assign refetch_slot_d = slot_idx_t'(wb_ack_i.slot);
 
+  // REFETCH TAG COPY
+  // The tag of every acknowledged line is read here, a cycle ahead of its
+  // refetch. An Evicting line is never the slot being allocated, so the copy
+  // is never stale.
+  line_addr_t refetch_line;
+
+  amu_ram_1r1w #(
+      .DEPTH     (LINES),
+      .WIDTH     (LINE_ADDR_W),
+      .LANE_W    (LINE_ADDR_W),
+      .FLOP_ARRAY(LINES * LINE_ADDR_W <= 4096)
+  ) u_refetch_tag_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_en_i     (wb_ack_i.valid),
+      .rd_addr_i   (slot_idx_t'(wb_ack_i.slot)),
+      .rd_data_o   (refetch_line),
+      .wr_en_i     (i2_alloc),
+      .wr_addr_i   (alloc_slot_q),
+      .wr_lane_en_i(1'b1),
+      .wr_data_i   (i2_line_q)
+  );
+
   // FETCH
   always_comb begin
     fetch_o = '0;
     if (refetch_valid_q) begin
       fetch_o.valid     = 1'b1;
       fetch_o.slot      = slot_t'(refetch_slot_q);
-      fetch_o.line_addr = tag_q[refetch_slot_q];
+      fetch_o.line_addr = refetch_line;
     end else if (snp_refetch.valid) begin
       fetch_o = snp_refetch;
     end else if (i2_alloc) begin
@@ -748,6 +771,9 @@ module amu_line_dir
               line_evt_i.valid && !line_evt_i.fill |-> held[slot_idx_t'(line_evt_i.slot)])
   `AMU_ASSERT(NoFetchDuringWriteBack, fetch_o.valid |-> !(|wb_pending_match))
   `AMU_ASSERT(RefetchMatchesChain, wb_refetch == |(wb_oh & nonempty_d))
+  `AMU_ASSERT(RefetchLineIsTag, refetch_valid_q |-> refetch_line == tag_q[refetch_slot_q])
+  `AMU_ASSERT(EvictLineIsTag,
+              evict_o.valid |-> evict_o.line_addr == tag_q[slot_idx_t'(evict_o.slot)])
   `AMU_ASSERT(RefetchIsFetching, refetch_valid_q |-> state_q[refetch_slot_q] == LINE_FETCHING)
   `AMU_ASSERT(SnoopRefetchIsFetching,
               snp_refetch.valid |-> state_q[slot_idx_t'(snp_refetch.slot)] == LINE_FETCHING)
