@@ -102,7 +102,7 @@ module amu_line_dir
   logic [LINES-1:0] fill_sent_kept;
   logic [LINES-1:0] closed_kept;
   logic [LINES-1:0] forced_kept;
-  line_addr_t tag_q[LINES];
+  line_addr_t [LINES-1:0] tag_q;
   fill_idx_t fill_idx_q[LINES];
   fill_idx_t fill_idx_d[LINES];
   logic [LINES-1:0] use_q;
@@ -693,10 +693,14 @@ module amu_line_dir
   assign busy_o = busy_q;
   assign held_o = held_q;
 
-  // Tags are qualified by the line state and are not reset.
+  // Tags are qualified by the line state and are not reset. They are a packed
+  // vector written by a decoded enable, so that synthesis keeps them in flops
+  // for the CAM rather than inferring a memory.
   always_ff @(posedge clk_i) begin
-    if (i2_alloc) begin
-      tag_q[alloc_slot_q] <= i2_line_q;
+    for (int s = 0; s < LINES; s++) begin
+      if (alloc_oh[s]) begin
+        tag_q[s] <= i2_line_q;
+      end
     end
   end
 
