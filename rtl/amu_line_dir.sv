@@ -102,7 +102,7 @@ module amu_line_dir
   logic [LINES-1:0] fill_sent_kept;
   logic [LINES-1:0] closed_kept;
   logic [LINES-1:0] forced_kept;
-  line_addr_t tag_q[LINES];
+  line_addr_t [LINES-1:0] tag_q;
   fill_idx_t fill_idx_q[LINES];
   fill_idx_t fill_idx_d[LINES];
   logic [LINES-1:0] use_q;
@@ -431,7 +431,9 @@ module amu_line_dir
       .evict_ok_i   (evict_ok),
       .use_i        (use_q),
       .dirty_i      (dirty),
-      .tag_i        (tag_q),
+      .tag_wr_i     (i2_alloc),
+      .tag_wr_slot_i(slot_t'(alloc_slot_q)),
+      .tag_wr_line_i(i2_line_q),
       .i1_valid_i   (dec_valid_i || snp_lookup_i.valid),
       .i1_line_i    (cam_key),
       .evict_ready_i(evict_ready_i),
@@ -447,7 +449,7 @@ module amu_line_dir
 
   // Requests still queued at the port for a failed line fail with it.
   assign fail_line_o.valid = grant_i.valid && grant_i.error;
-  assign fail_line_o.line_addr = tag_q[slot_idx_t'(grant_i.slot)];
+  assign fail_line_o.line_addr = grant_i.line_addr;
   assign evt_oh = slot_bit(line_evt_i.valid, slot_idx_t'(line_evt_i.slot));
   assign wb_oh = slot_bit(wb_ack_i.valid, slot_idx_t'(wb_ack_i.slot));
   assign evict_oh = slot_bit(evict_o.valid, slot_idx_t'(evict_o.slot));
@@ -590,13 +592,36 @@ module amu_line_dir
   assign refetch_valid_d = wb_refetch;
   assign refetch_slot_d = slot_idx_t'(wb_ack_i.slot);
 
+  // REFETCH TAG COPY
+  // The tag of every acknowledged line is read here, a cycle ahead of its
+  // refetch. An Evicting line is never the slot being allocated, so the copy
+  // is never stale.
+  line_addr_t refetch_line;
+
+  amu_ram_1r1w #(
+      .DEPTH     (LINES),
+      .WIDTH     (LINE_ADDR_W),
+      .LANE_W    (LINE_ADDR_W),
+      .FLOP_ARRAY(LINES * LINE_ADDR_W <= 4096)
+  ) u_refetch_tag_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_en_i     (wb_ack_i.valid),
+      .rd_addr_i   (slot_idx_t'(wb_ack_i.slot)),
+      .rd_data_o   (refetch_line),
+      .wr_en_i     (i2_alloc),
+      .wr_addr_i   (alloc_slot_q),
+      .wr_lane_en_i(1'b1),
+      .wr_data_i   (i2_line_q)
+  );
+
   // FETCH
   always_comb begin
     fetch_o = '0;
     if (refetch_valid_q) begin
       fetch_o.valid     = 1'b1;
       fetch_o.slot      = slot_t'(refetch_slot_q);
-      fetch_o.line_addr = tag_q[refetch_slot_q];
+      fetch_o.line_addr = refetch_line;
     end else if (snp_refetch.valid) begin
       fetch_o = snp_refetch;
     end else if (i2_alloc) begin
@@ -668,10 +693,14 @@ module amu_line_dir
   assign busy_o = busy_q;
   assign held_o = held_q;
 
-  // Tags are qualified by the line state and are not reset.
+  // Tags are qualified by the line state and are not reset. They are a packed
+  // vector written by a decoded enable, so that synthesis keeps them in flops
+  // for the CAM rather than inferring a memory.
   always_ff @(posedge clk_i) begin
-    if (i2_alloc) begin
-      tag_q[alloc_slot_q] <= i2_line_q;
+    for (int s = 0; s < LINES; s++) begin
+      if (alloc_oh[s]) begin
+        tag_q[s] <= i2_line_q;
+      end
     end
   end
 
@@ -735,6 +764,8 @@ module amu_line_dir
   `AMU_ASSERT(
       GrantToFetching,
       grant_i.valid |-> state_q[slot_idx_t'(grant_i.slot)] == LINE_FETCHING && !failed_q[slot_idx_t'(grant_i.slot)])
+  `AMU_ASSERT(GrantLineIsTag,
+              grant_i.valid |-> grant_i.line_addr == tag_q[slot_idx_t'(grant_i.slot)])
   `AMU_ASSERT(WbAckToEvicting,
               wb_ack_i.valid |-> state_q[slot_idx_t'(wb_ack_i.slot)] == LINE_EVICTING)
   `AMU_ASSERT(
@@ -744,6 +775,9 @@ module amu_line_dir
               line_evt_i.valid && !line_evt_i.fill |-> held[slot_idx_t'(line_evt_i.slot)])
   `AMU_ASSERT(NoFetchDuringWriteBack, fetch_o.valid |-> !(|wb_pending_match))
   `AMU_ASSERT(RefetchMatchesChain, wb_refetch == |(wb_oh & nonempty_d))
+  `AMU_ASSERT(RefetchLineIsTag, refetch_valid_q |-> refetch_line == tag_q[refetch_slot_q])
+  `AMU_ASSERT(EvictLineIsTag,
+              evict_o.valid |-> evict_o.line_addr == tag_q[slot_idx_t'(evict_o.slot)])
   `AMU_ASSERT(RefetchIsFetching, refetch_valid_q |-> state_q[refetch_slot_q] == LINE_FETCHING)
   `AMU_ASSERT(SnoopRefetchIsFetching,
               snp_refetch.valid |-> state_q[slot_idx_t'(snp_refetch.slot)] == LINE_FETCHING)
