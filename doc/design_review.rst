@@ -5,7 +5,7 @@ Each row is a case that broke the architecture, worked through by hand step by
 step, with its severity, the fix we took and the test or run that covers it.
 DR1 to DR14 were found before design work started and DR15 to DR20 in a second
 pass over the fixed architecture. DR21 to DR23 were found by tests, and DR24
-to DR30 while the FP adder, the sync engine and power control were designed.
+to DR31 while the FP adder, the sync engine and power control were designed.
 D1 to D4 are places where the design departs from the architecture those
 cases were found against.
 
@@ -308,6 +308,16 @@ specification.
        -130.6 ps. This was the second attempt at the clock, and the miss is
        listed as a known issue.
      - ``make synth``.
+   * - DR31
+     - Found by ``make synth``. PREADY was the synchronized reset itself, so
+       the output port hung on the reset net, which fans out to about 14,500
+       flops. Before placement the path timed at -64 ns, and after it PREADY
+       would carry the whole reset tree's delay.
+     - medium
+     - The reset synchronizer builds its last stage twice, and PREADY takes
+       the copy, which drives nothing else.
+     - ``make synth``. ``regs_fields`` and ``reset_first_cycle`` (PREADY in
+       the first cycle after reset).
    * - D4
      - Parked waits and held lines are not work for the clock gates.
      - none

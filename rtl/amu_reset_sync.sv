@@ -12,14 +12,15 @@ module amu_reset_sync (
   logic       released_q;
 
   // The release is built twice in the last stage. PREADY takes the copy, so
-  // the output port does not hang on the buffered reset tree.
+  // the output port does not hang on the buffered reset tree. The copy holds
+  // itself once set, which keeps synthesis from merging it with the reset flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_q     <= '0;
       released_q <= 1'b0;
     end else begin
       sync_q     <= {sync_q[0], 1'b1};
-      released_q <= sync_q[0];
+      released_q <= sync_q[0] || released_q;
     end
   end
 
