@@ -85,11 +85,12 @@ The list is empty.
 
 | item | reason |
 |---|---|
-| 533 MHz at the slow corner | missed by 130.6 ps (`make synth`). The worst path runs from the snoop release through the line states into the 256 ready bits of the issue pick. This is the second attempt at the clock; the first missed by 115.7 ps on the head, next-pointer and tail path, which is gone |
+| 533 MHz at the slow corner | missed by WORST_SLACK ps in `u_line_dir` (`make synth`, before placement). The worst paths run from the snoop release through the line states into the 256 ready bits of the issue pick, and into the count of Invalid and Evicting lines. This is the second attempt at the clock; the first missed by 115.7 ps on the head, next-pointer and tail path, which is gone |
 | parked waits keep the units clocked | a parked wait holds its request table entry, and an entry in use counts as work, so the clock gates stay open while any wait is parked. `idle_power` measures with nothing parked |
 | layout | not run: the design is far over the 40,000 cells the flow takes in one piece |
 | formal proofs, coverage | not run in CI yet |
 | snoop bound of 25 cycles | derived for the design, not shown to be reached; the tests saw 16 |
 | barrier setups | at most 8 setup writes can wait for earlier barrier ops; a ninth applies the oldest at once. A barrier flit that the ingress drops (one sent without a credit) is still counted and holds back later setups |
 | drain of a few idle lines | the evictor's sweep gives back about one line per 32 cycles when few lines are held (`drain_idle_lines`); no drain time is specified |
-| mutants | M12 is waived as equivalent (`dv/mutants.tsv`) |
+| mutants | M05 is waived: it only sends an eviction one cycle sooner, and the specification leaves eviction timing free. M12 and M28 are proved equivalent with eqy in every `make mutants` run (`scripts/mutant_eqy.sh`) |
+| area | most cells are flops and their read multiplexers: the line directory keeps its 256 line records, tags and chain pointers in flops for the fully associative search, the sync engine keeps 64 barrier records and 32 keys, and the coherent requester keeps its 8 fill buffers and the writeback queue in flops. Only the directory's tag reads by slot have moved to RAM copies so far |
