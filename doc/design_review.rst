@@ -305,7 +305,7 @@ specification.
      - The head entry is registered with the pick, the I2 and P2 slots are
        one-hot, and the snoop answer no longer waits for the issue decision.
        The worst path is now the snoop release into the 256 ready bits,
-       -130.6 ps. This was the second attempt at the clock, and the miss is
+       -108.2 ps. This was the second attempt at the clock, and the miss is
        listed as a known issue.
      - ``make synth``.
    * - DR31

@@ -72,7 +72,35 @@ Figures from `make test`, default build, home latency 60 cycles.
 | clock enables with no traffic | under 5 % of flop-cycles | 0.947 % | `idle_power` |
 | snoop answered, snoop to answer on the ports | the stated 25 cycles | 16 cycles worst seen | `snoop_bound` |
 
-SYNTH_RESULTS
+## Synthesis
+
+`make synth` (ASAP7, default sizes, FP_EN and SYNC_EN 1, hierarchical synthesis, slow corner, before
+placement and with ideal clocks) gives 368,560 cells and 27 register-file macros. Flops are counted from the
+Yosys elaboration by `scripts/flop_count.py`, with the RAM macros left out.
+
+| unit | instance | cells | macros | flops | worst setup slack (ps) |
+|---|---|---|---|---|---|
+| line directory and chains | `u_line_dir` | 170,323 | 4 | 20,150 | -108.2 |
+| sync engine | `g_sync` | 74,054 | 0 | 3,923 | 117.9 |
+| coherent requester | `u_coh_req` | 68,513 | 2 | 10,857 | 68.1 |
+| request table and responses | `u_req_table` | 30,425 | 5 | 4,240 | 178.1 |
+| execute pipeline and FP adder | `u_exec` | 11,679 | 0 | 987 | 151.8 |
+| ingress FIFO and decode | `u_ingress` | 8,374 | 0 | 1,403 | 732.4 |
+| ports (always on) | `u_ports` | 2,346 | 0 | 313 | 13.2 |
+| line store | `u_line_store` | 1,752 | 16 | 8 | 46.1 |
+| top level | `(top)` | 948 | 0 | 1 | 572.5 |
+| registers | `u_regs` | 61 | 0 | 68 | 1109.3 |
+| power control (always on) | `u_power_ctrl` | 48 | 0 | 48 | 1002.9 |
+| APB port (always on) | `u_apb_port` | 34 | 0 | 34 | 929.4 |
+| reset synchronizer (always on) | `u_reset_sync` | 3 | 0 | 3 | 1693.9 |
+| total | | 368,560 | 27 | 42,035 | |
+
+The clock is 1,876 ps. Every failing endpoint is in `u_line_dir`: 780 of 20,341 endpoints, worst -108.2 ps,
+on the snoop release into the 256 ready bits of the issue pick and on the count of Invalid and Evicting
+lines. PREADY meets the clock from its own copy of the reset release. The FP adder's stages sit in `u_exec`,
+which meets the clock. The line directory shrank by 29 % when its tag reads by slot moved to RAM copies
+(210,470 to 149,848 generic Yosys cells for the unit alone). It is still the largest unit, because its 256
+line records, tags and chain pointers live in flops for the fully associative search.
 
 `make model` ran both protocol models clean in an earlier run: 2,850,176 states for the protocol model
 and 446,516 for the pipeline model, each under five minutes. It was not run again after the sync engine
@@ -85,7 +113,7 @@ The list is empty.
 
 | item | reason |
 |---|---|
-| 533 MHz at the slow corner | missed by WORST_SLACK ps in `u_line_dir` (`make synth`, before placement). The worst paths run from the snoop release through the line states into the 256 ready bits of the issue pick, and into the count of Invalid and Evicting lines. This is the second attempt at the clock; the first missed by 115.7 ps on the head, next-pointer and tail path, which is gone |
+| 533 MHz at the slow corner | missed by 108.2 ps in `u_line_dir` (`make synth`, before placement). The worst paths run from the snoop release through the line states into the 256 ready bits of the issue pick, and into the count of Invalid and Evicting lines. This is the second attempt at the clock; the first missed by 115.7 ps on the head, next-pointer and tail path, which is gone |
 | parked waits keep the units clocked | a parked wait holds its request table entry, and an entry in use counts as work, so the clock gates stay open while any wait is parked. `idle_power` measures with nothing parked |
 | layout | not run: the design is far over the 40,000 cells the flow takes in one piece |
 | formal proofs, coverage | not run in CI yet |
