@@ -50,7 +50,7 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang on the four FP_EN/SYNC_EN builds; waivers with reasons in `lint/waivers.vlt` |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | the tests of `dv/tests.list` on five builds (`default`, `small`, `nofp`, `nosync`, `base`) and the unit benches of the execute pipeline and the FP adder, with assertions on |
-| `make mutants` | runs the deliberate test bugs of `dv/mutants.tsv`, each on a copy of `rtl/` |
+| `make mutants` | runs the deliberate test bugs of `dv/mutants.tsv`, each on a copy of `rtl/`, and proves the rows marked equivalent again with eqy |
 | `make model` | rumur protocol and pipeline models in `model/` (outside CI) |
 | `make synth` | OpenROAD flow synthesis for ASAP7 and a slow-corner timing report (outside CI) |
 
