@@ -2,6 +2,11 @@
 module amu_barrier
   import amu_pkg::*;
 #(
+    // The package default is named on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned BARRIERS    = amu_pkg::BARRIERS,
+    parameter int unsigned ENTRIES     = amu_pkg::ENTRIES,
+    /* verilator lint_on VARHIDDEN */
     parameter int unsigned SETUP_DEPTH = 8
 ) (
     input  logic                            clk_i,
@@ -35,6 +40,12 @@ module amu_barrier
   // entry, so fewer than 2 * ENTRIES are in flight and the tags never alias.
   localparam int unsigned TAG_W = ENTRY_W + 2;
   localparam int unsigned DEPTH_W = $clog2(SETUP_DEPTH + 1);
+  localparam int unsigned BAR_IW = $clog2(BARRIERS);
+
+  if (BARRIERS < 2 || BARRIERS > amu_pkg::BARRIERS || (BARRIERS & (BARRIERS - 1)) != 0)
+  begin : g_barriers_check
+    $error("amu_barrier BARRIERS must be a power of two from 2 to %0d", amu_pkg::BARRIERS);
+  end
 
   typedef logic [PARTS_W-1:0] parts_t;
   typedef logic [TAG_W-1:0] tag_t;
@@ -82,7 +93,7 @@ module amu_barrier
 
   assign bar_op = op_i.valid && (op_i.opcode inside {OP_BARRIER_ARRIVE, OP_WAIT_BARRIER});
   assign arrive = bar_op && (op_i.opcode == OP_BARRIER_ARRIVE);
-  assign cur = bar_q[op_i.barrier];
+  assign cur = bar_q[BAR_IW'(op_i.barrier)];
   assign op_ok = !op_i.barrier_bad && cur.enable;
   assign complete = cur.count == cur.last;
   assign arrive_done = arrive && op_ok && complete;
@@ -220,7 +231,7 @@ module amu_barrier
       end
     end
     if (arrive_done) begin
-      wake_set[op_i.barrier] = 1'b1;
+      wake_set[BAR_IW'(op_i.barrier)] = 1'b1;
     end
   end
 
@@ -303,7 +314,7 @@ module amu_barrier
   parts_t   sel_count;
   gen_t     sel_gen;
 
-  assign sel = bar_q[read_sel_i];
+  assign sel = (int'(read_sel_i) < BARRIERS) ? bar_q[BAR_IW'(read_sel_i)] : '0;
 
   always_comb begin
     sel_last   = sel.last;
@@ -370,7 +381,7 @@ module amu_barrier
   `AMU_ASSERT(E2OpTakenAtPort, bar_op |-> inflight != '0)
   `AMU_ASSERT(InflightBound, inflight < tag_t'(2 * ENTRIES))
   `AMU_ASSERT(WakePicksOne, $onehot0(wake_pick))
-  `AMU_ASSERT(WakeIsPending, wake_o.valid |-> wake_pend_q[wake_o.barrier])
+  `AMU_ASSERT(WakeIsPending, wake_o.valid |-> wake_pend_q[BAR_IW'(wake_o.barrier)])
   `AMU_ASSERT_KNOWN(OpValidKnown, op_i.valid)
   `AMU_ASSERT(OpKnown, op_i.valid |-> !$isunknown({op_i.opcode, op_i.barrier, op_i.barrier_bad}))
   `AMU_ASSERT_KNOWN(PortOpKnown, port_op_i)

@@ -2,8 +2,12 @@
 module amu_ingress
   import amu_pkg::*;
 #(
-    parameter bit FP_EN   = 1'b0,
-    parameter bit SYNC_EN = 1'b0
+    parameter bit FP_EN = 1'b0,
+    parameter bit SYNC_EN = 1'b0,
+    // The package default is named on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned BARRIERS = amu_pkg::BARRIERS
+    /* verilator lint_on VARHIDDEN */
 ) (
     input  logic           clk_i,
     input  logic           rst_ni,
@@ -180,7 +184,7 @@ module amu_ingress
     if (is_sync) begin
       dec_flit.data = '0;
       dec_flit.data[BARRIER_ID_W-1:0] = head_i.addr[BARRIER_ID_W-1:0];
-      dec_flit.data[BARRIER_BAD_BIT] = |head_i.addr[ADDR_W-1:BARRIER_ID_W];
+      dec_flit.data[BARRIER_BAD_BIT] = head_i.addr >= addr_t'(BARRIERS);
     end
   end
 

@@ -82,7 +82,10 @@ module amu_req_table
   logic   [ENTRIES-1:0] free_q;
   count_t               free_count_q;
   logic                 free_valid;
+  // Bits above the build's entry count stay zero.
+  /* verilator lint_off UNUSEDSIGNAL */
   entry_t               free_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign alloc_entry_o  = entry_t'(first_index(free_q));
   assign entry_avail_o  = free_count_q != '0;

@@ -4,8 +4,10 @@ module amu_sync
 #(
     // The package defaults are named on purpose
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned LINES   = amu_pkg::LINES,
-    parameter int unsigned ENTRIES = amu_pkg::ENTRIES
+    parameter int unsigned LINES        = amu_pkg::LINES,
+    parameter int unsigned ENTRIES      = amu_pkg::ENTRIES,
+    parameter int unsigned BARRIERS     = amu_pkg::BARRIERS,
+    parameter int unsigned MONITOR_KEYS = amu_pkg::MONITOR_KEYS
     /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                            clk_i,
@@ -42,7 +44,10 @@ module amu_sync
   amu_bar_wake_t bar_wake_q;
   logic          bar_busy;
 
-  amu_barrier u_barrier (
+  amu_barrier #(
+      .BARRIERS(BARRIERS),
+      .ENTRIES (ENTRIES)
+  ) u_barrier (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .op_i         (op_i),
@@ -75,8 +80,9 @@ module amu_sync
   logic mon_busy;
 
   amu_wait_monitor #(
-      .LINES  (LINES),
-      .ENTRIES(ENTRIES)
+      .LINES       (LINES),
+      .ENTRIES     (ENTRIES),
+      .MONITOR_KEYS(MONITOR_KEYS)
   ) u_wait_monitor (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

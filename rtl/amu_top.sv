@@ -10,7 +10,9 @@ module amu_top
     parameter int unsigned ENTRIES = amu_pkg::ENTRIES,
     parameter int unsigned FETCH_SLOTS = amu_pkg::FETCH_SLOTS,
     parameter int unsigned WB_IDS = amu_pkg::WB_IDS,
-    parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER
+    parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER,
+    parameter int unsigned BARRIERS = amu_pkg::BARRIERS,
+    parameter int unsigned MONITOR_KEYS = amu_pkg::MONITOR_KEYS
     /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                                 clk_i,
@@ -184,8 +186,9 @@ module amu_top
   amu_dec_req_t dec_req;
 
   amu_ingress #(
-      .FP_EN  (FP_EN),
-      .SYNC_EN(SYNC_EN)
+      .FP_EN   (FP_EN),
+      .SYNC_EN (SYNC_EN),
+      .BARRIERS(BARRIERS)
   ) u_ingress (
       .clk_i             (unit_clk[UNIT_INGRESS]),
       .rst_ni            (rst_n),
@@ -484,8 +487,10 @@ module amu_top
 
   if (SYNC_EN) begin : g_sync
     amu_sync #(
-        .LINES  (LINES),
-        .ENTRIES(ENTRIES)
+        .LINES       (LINES),
+        .ENTRIES     (ENTRIES),
+        .BARRIERS    (BARRIERS),
+        .MONITOR_KEYS(MONITOR_KEYS)
     ) u_sync (
         .clk_i        (unit_clk[UNIT_SYNC]),
         .rst_ni       (rst_n),

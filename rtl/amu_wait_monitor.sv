@@ -4,8 +4,9 @@ module amu_wait_monitor
 #(
     // The package defaults are named on purpose
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned LINES   = amu_pkg::LINES,
-    parameter int unsigned ENTRIES = amu_pkg::ENTRIES
+    parameter int unsigned LINES        = amu_pkg::LINES,
+    parameter int unsigned ENTRIES      = amu_pkg::ENTRIES,
+    parameter int unsigned MONITOR_KEYS = amu_pkg::MONITOR_KEYS
     /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                      clk_i,
@@ -52,6 +53,9 @@ module amu_wait_monitor
   if (LINES < 8 || LINES > amu_pkg::LINES || ENTRIES < 8 || ENTRIES > amu_pkg::ENTRIES)
   begin : g_size_check
     $error("amu_wait_monitor LINES and ENTRIES must be within the package sizes");
+  end
+  if (MONITOR_KEYS < 2 || MONITOR_KEYS > amu_pkg::MONITOR_KEYS) begin : g_keys_check
+    $error("amu_wait_monitor MONITOR_KEYS must be from 2 to %0d", amu_pkg::MONITOR_KEYS);
   end
 
   function automatic key_addr_t make_key(input logic barrier_key, input barrier_id_t barrier,

@@ -125,6 +125,8 @@ package amu_tb_pkg;
     int unsigned fetch_slots = FETCH_SLOTS;
     int unsigned wb_ids = WB_IDS;
     int unsigned evict_low_water = EVICT_LOW_WATER;
+    int unsigned barriers = BARRIERS;
+    int unsigned monitor_keys = MONITOR_KEYS;
     bit fp_en = 1'b0;
     bit sync_en = 1'b0;
     int unsigned seed = 1;

@@ -123,7 +123,7 @@ class amu_sync_model;
   endfunction
 
   function int unsigned key_limit();
-    return (cfg.lines / 2 < MONITOR_KEYS) ? cfg.lines / 2 : MONITOR_KEYS;
+    return (cfg.lines / 2 < cfg.monitor_keys) ? cfg.lines / 2 : cfg.monitor_keys;
   endfunction
 
   function int unsigned park_quota();
@@ -133,7 +133,7 @@ class amu_sync_model;
   // DECODE AND ARRIVAL
   function void decode(amu_op op);
     amu_sync_rec w;
-    if (op.flit.opcode != OP_WAIT_ADDR && op.flit.addr >= BARRIERS) begin
+    if (op.flit.opcode != OP_WAIT_ADDR && op.flit.addr >= cfg.barriers) begin
       op.dec_status = ST_ERR_BARRIER;
       return;
     end
