@@ -8,7 +8,8 @@ module amu_coh_req
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned LINES = amu_pkg::LINES,
     parameter int unsigned FETCH_SLOTS = amu_pkg::FETCH_SLOTS,
-    parameter int unsigned WB_IDS = amu_pkg::WB_IDS
+    parameter int unsigned WB_IDS = amu_pkg::WB_IDS,
+    parameter int unsigned FILL_BUFS = amu_pkg::FILL_BUFS
     /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                clk_i,
@@ -68,64 +69,72 @@ module amu_coh_req
     output logic                idle_o
 );
 
+  localparam int unsigned GNT_CREDITS = FILL_BUFS;
+  localparam int unsigned ACK_COUNT_W = $clog2(GNT_CREDITS + 1);
+
+  if (FILL_BUFS < 2 || FILL_BUFS > amu_pkg::FILL_BUFS || (FILL_BUFS & (FILL_BUFS - 1)) != 0)
+  begin : g_fill_bufs_check
+    $error("amu_coh_req FILL_BUFS must be a power of two from 2 to %0d", amu_pkg::FILL_BUFS);
+  end
+
   typedef struct packed {
     fetch_id_t  id;
     line_addr_t line_addr;
   } ack_entry_t;
 
   // GNT CHANNEL
-  logic                                gnt_beat;
-  logic                                gnt_take;
-  logic                                gnt_hit;
-  logic                                gnt_accept;
-  logic                                gnt_stray;
-  slot_t                               gnt_slot;
-  line_addr_t                          gnt_line_addr;
-  amu_grant_evt_t                      grant_q;
+  logic                                  gnt_beat;
+  logic                                  gnt_take;
+  logic                                  gnt_hit;
+  logic                                  gnt_accept;
+  logic                                  gnt_stray;
+  slot_t                                 gnt_slot;
+  line_addr_t                            gnt_line_addr;
+  amu_grant_evt_t                        grant_q;
 
   // FILL BUFFER
-  logic                [FILL_BUFS-1:0] fill_busy_q;
-  logic                [FILL_BUFS-1:0] fill_free_onehot;
-  logic                [FILL_BUFS-1:0] fill_write;
-  logic                [FILL_BUFS-1:0] fill_alloc;
-  logic                [FILL_BUFS-1:0] fill_free;
-  line_data_t          [FILL_BUFS-1:0] fill_q;
-  fill_idx_t                           fill_free_idx;
-  logic                                fill_free_any;
-  gnt_count_t                          fill_count;
+  logic                [  FILL_BUFS-1:0] fill_busy_q;
+  logic                [  FILL_BUFS-1:0] fill_free_onehot;
+  logic                [  FILL_BUFS-1:0] fill_write;
+  logic                [  FILL_BUFS-1:0] fill_alloc;
+  logic                [  FILL_BUFS-1:0] fill_free;
+  line_data_t          [  FILL_BUFS-1:0] fill_q;
+  fill_idx_t                             fill_free_idx;
+  logic                                  fill_free_any;
+  gnt_count_t                            fill_count;
 
   // GRANTACK
-  ack_entry_t                          ack_incoming;
-  ack_entry_t                          ack_head;
-  gnt_count_t                          ack_count;
-  logic                                ack_empty;
-  logic                                srsp_credit_available;
-  logic                                ack_send;
-  logic                                srsp_spend;
-  logic                                srsp_valid_q;
-  amu_home_srsp_flit_t                 srsp_flit_q;
+  ack_entry_t                            ack_incoming;
+  ack_entry_t                            ack_head;
+  logic                [ACK_COUNT_W-1:0] ack_count;
+  logic                                  ack_empty;
+  logic                                  srsp_credit_available;
+  logic                                  ack_send;
+  logic                                  srsp_spend;
+  logic                                  srsp_valid_q;
+  amu_home_srsp_flit_t                   srsp_flit_q;
 
   // SNOOP ANSWERS
-  logic                                snp_plain;
-  logic                                snp_flight_q;  // SnpRespData line arrives this cycle
-  line_addr_t                          snp_flight_line_q;
-  amu_victim_req_t                     wb_victim_req;
-  logic                                wb_victim_gnt;
-  amu_victim_data_t                    wb_victim_data;
+  logic                                  snp_plain;
+  logic                                  snp_flight_q;  // SnpRespData line arrives this cycle
+  line_addr_t                            snp_flight_line_q;
+  amu_victim_req_t                       wb_victim_req;
+  logic                                  wb_victim_gnt;
+  amu_victim_data_t                      wb_victim_data;
 
   // RSP CHANNEL
-  logic                                rsp_take;
-  logic                                rsp_retry;
-  logic                                retry_hit;
-  logic                                retry_stray;
-  logic                                wb_ack_beat;
-  logic                                wb_ack_hit;
-  logic                                wb_ack_stray;
-  logic                                proto_err_q;
+  logic                                  rsp_take;
+  logic                                  rsp_retry;
+  logic                                  retry_hit;
+  logic                                  retry_stray;
+  logic                                  wb_ack_beat;
+  logic                                  wb_ack_hit;
+  logic                                  wb_ack_stray;
+  logic                                  proto_err_q;
 
   // UNIT STATUS
-  logic                                fetch_idle;
-  logic                                wb_idle;
+  logic                                  fetch_idle;
+  logic                                  wb_idle;
 
   // FETCH SLOTS
   amu_fetch_slots #(
@@ -213,7 +222,7 @@ module amu_coh_req
   // A GNT credit stands for a fill buffer entry and a GrantAck queue entry.
   // A Grant with error holds only the GrantAck entry.
   assign fill_count = gnt_count_t'($countones(fill_busy_q));
-  assign gnt_used_o = (fill_count > ack_count) ? fill_count : ack_count;
+  assign gnt_used_o = (fill_count > gnt_count_t'(ack_count)) ? fill_count : gnt_count_t'(ack_count);
 
   // GRANTACK QUEUE
   // Every accepted Grant, with or without error, is acknowledged in order.
@@ -347,10 +356,12 @@ module amu_coh_req
   // ASSERTIONS
   `AMU_ASSERT(a_gnt_fill_room, (gnt_accept && !home_gnt_flit_i.error) |-> fill_free_any)
   `AMU_ASSERT(a_gnt_fill_alloc_onehot, $onehot0(fill_alloc))
-  `AMU_ASSERT(a_fill_release_busy, fill_release_i.valid |-> fill_busy_q[fill_release_i.idx])
+  `AMU_ASSERT(a_fill_release_busy, fill_release_i.valid |-> (fill_free & fill_busy_q) != '0)
   `AMU_ASSERT(a_fill_release_not_new, (fill_free & fill_alloc) == '0)
-  `AMU_ASSERT(a_ack_room, gnt_accept |-> ack_count < gnt_count_t'(GNT_CREDITS))
-  `AMU_ASSERT(a_grant_fill_idx, (grant_o.valid && !grant_o.error) |-> fill_busy_q[grant_o.fill_idx])
+  `AMU_ASSERT(a_ack_room, gnt_accept |-> ack_count < ACK_COUNT_W'(GNT_CREDITS))
+  `AMU_ASSERT(
+      a_grant_fill_idx,
+      (grant_o.valid && !grant_o.error) |-> ((fill_busy_q >> grant_o.fill_idx) & FILL_BUFS'(1)) != '0)
   `AMU_ASSERT(a_srsp_plain_room, snp_plain |-> srsp_credit_available && !snp_flight_q)
   `AMU_ASSERT(a_srsp_data_credit, snp_answer_i.valid |-> srsp_credit_available)
   `AMU_ASSERT(a_srsp_one_load, !(snp_flight_q && (snp_plain || ack_send)))

@@ -294,7 +294,7 @@ module amu_fetch_slots
   `AMU_ASSERT(a_fetch_retry_onehot, $onehot0(retried))
   `AMU_ASSERT(a_fetch_backoff_busy, (backoff_q & ~busy_q) == '0)
   `AMU_ASSERT(a_fetch_due_in_backoff, (due_q & ~backoff_q) == '0)
-  `AMU_ASSERT(a_fetch_resend_due, resend |-> due_q[resend_id])
+  `AMU_ASSERT(a_fetch_resend_due, resend |-> ((due_q >> resend_id) & FETCH_SLOTS'(1)) != '0)
   `AMU_ASSERT(a_fetch_backoff_nonzero, retry_valid_i |-> retry_backoff_i != '0)
   `AMU_ASSERT_KNOWN(a_fetch_valid_known, fetch_i.valid)
   `AMU_ASSERT_KNOWN(a_fetch_req_valid_known, home_req_valid_o)

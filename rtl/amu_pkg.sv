@@ -18,7 +18,8 @@ package amu_pkg;
 
   // DEFAULT SIZES
   // Index types below are sized for these defaults. A build may use fewer
-  // lines, entries or slots through the top-level parameters, never more.
+  // lines, entries, slots or fill buffers through the top-level parameters,
+  // never more.
   localparam int unsigned LINES = 256;
   localparam int unsigned ENTRIES = 128;
   localparam int unsigned FETCH_SLOTS = 32;
@@ -32,9 +33,9 @@ package amu_pkg;
   localparam int unsigned RETRY_BACKOFF_RESET = 16;
 
   // CREDITS
-  // Credits we hand out on our inbound channels after link-up rises.
+  // Credits we hand out on our inbound channels after link-up rises. The GNT
+  // channel gets one credit per fill buffer of the build.
   localparam int unsigned REQ_CREDITS = 8;
-  localparam int unsigned GNT_CREDITS = FILL_BUFS;
   localparam int unsigned HRSP_CREDITS = 4;
   localparam int unsigned SNP_CREDITS = 4;
   // Counters for credits held on our outbound channels saturate at 127.
@@ -469,6 +470,6 @@ package amu_pkg;
 
   // Entries of the ingress FIFO, and GNT credits committed to fill buffers
   typedef logic [$clog2(REQ_CREDITS + 1)-1:0] req_count_t;
-  typedef logic [$clog2(GNT_CREDITS + 1)-1:0] gnt_count_t;
+  typedef logic [$clog2(FILL_BUFS + 1)-1:0] gnt_count_t;
 
 endpackage

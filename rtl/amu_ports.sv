@@ -1,7 +1,12 @@
 // Always-on port logic: link-up, credit counters and the front buffers of the request and snoop channels.
 module amu_ports
   import amu_pkg::*;
-(
+#(
+    // The top-level size shadows the package default on purpose.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned FILL_BUFS = amu_pkg::FILL_BUFS
+    /* verilator lint_on VARHIDDEN */
+) (
     input  logic                clk_i,
     input  logic                rst_ni,
     input  logic                drain_i,
@@ -64,6 +69,7 @@ module amu_ports
   localparam int unsigned DEPTH = REQ_CREDITS;
   localparam int unsigned RSP_COUNT_W = $clog2(HRSP_CREDITS + 1);
   localparam int unsigned GNT_COUNT_W = $bits(gnt_count_t);
+  localparam int unsigned GNT_CREDITS = FILL_BUFS;
 
   typedef logic [RSP_COUNT_W-1:0] rsp_count_t;
 

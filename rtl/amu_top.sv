@@ -10,7 +10,8 @@ module amu_top
     parameter int unsigned ENTRIES = amu_pkg::ENTRIES,
     parameter int unsigned FETCH_SLOTS = amu_pkg::FETCH_SLOTS,
     parameter int unsigned WB_IDS = amu_pkg::WB_IDS,
-    parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER
+    parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER,
+    parameter int unsigned FILL_BUFS = amu_pkg::FILL_BUFS
     /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                                 clk_i,
@@ -125,7 +126,9 @@ module amu_top
   snp_count_t      snp_busy;
   logic            port_proto_err;
 
-  amu_ports u_ports (
+  amu_ports #(
+      .FILL_BUFS(FILL_BUFS)
+  ) u_ports (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .drain_i            (drain),
@@ -419,7 +422,8 @@ module amu_top
   amu_coh_req #(
       .LINES      (LINES),
       .FETCH_SLOTS(FETCH_SLOTS),
-      .WB_IDS     (WB_IDS)
+      .WB_IDS     (WB_IDS),
+      .FILL_BUFS  (FILL_BUFS)
   ) u_coh_req (
       .clk_i            (unit_clk[UNIT_COH_REQ]),
       .rst_ni           (rst_n),

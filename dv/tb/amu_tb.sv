@@ -9,7 +9,8 @@ module amu_tb
     parameter int unsigned ENTRIES = amu_pkg::ENTRIES,
     parameter int unsigned FETCH_SLOTS = amu_pkg::FETCH_SLOTS,
     parameter int unsigned WB_IDS = amu_pkg::WB_IDS,
-    parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER
+    parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER,
+    parameter int unsigned FILL_BUFS = amu_pkg::FILL_BUFS
 );
   timeunit 1ns; timeprecision 100ps;
 
@@ -65,7 +66,8 @@ module amu_tb
       .ENTRIES        (ENTRIES),
       .FETCH_SLOTS    (FETCH_SLOTS),
       .WB_IDS         (WB_IDS),
-      .EVICT_LOW_WATER(EVICT_LOW_WATER)
+      .EVICT_LOW_WATER(EVICT_LOW_WATER),
+      .FILL_BUFS      (FILL_BUFS)
   ) u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -131,13 +133,14 @@ module amu_tb
     cfg.fetch_slots = FETCH_SLOTS;
     cfg.wb_ids = WB_IDS;
     cfg.evict_low_water = EVICT_LOW_WATER;
+    cfg.gnt_credits = FILL_BUFS;
     env = new(cfg);
     // +PROGRESS_RULE=0 looks past the forward-progress rule while a failure is reduced
     if ($value$plusargs("PROGRESS_RULE=%d", rule)) env.model.progress_rule = rule != 0;
     tests = new(env);
     $display(
-        "INFO test %s seed %0d LINES %0d ENTRIES %0d FETCH_SLOTS %0d WB_IDS %0d FP_EN %0d SYNC_EN %0d",
-        name, seed, LINES, ENTRIES, FETCH_SLOTS, WB_IDS, FP_EN, SYNC_EN);
+        "INFO test %s seed %0d LINES %0d ENTRIES %0d FETCH_SLOTS %0d WB_IDS %0d FILL_BUFS %0d FP_EN %0d SYNC_EN %0d",
+        name, seed, LINES, ENTRIES, FETCH_SLOTS, WB_IDS, FILL_BUFS, FP_EN, SYNC_EN);
     // Reset falls after time zero, so the asynchronous reset sees an edge
     // and the flops leave their random power-up state before the first clock.
     #1;

@@ -614,8 +614,8 @@ class amu_home_model;
 
     if ((gnt_credit || rsp_credit || snp_credit) && (!link_up || !link_seen))
       violation("credit returned before the cycle after link-up rose", cycle);
-    if (gnt_credit && ++gnt_credits > GNT_CREDITS)
-      violation($sformatf("GNT credits above %0d", GNT_CREDITS), cycle);
+    if (gnt_credit && ++gnt_credits > int'(cfg.gnt_credits))
+      violation($sformatf("GNT credits above %0d", cfg.gnt_credits), cycle);
     if (rsp_credit && ++rsp_credits > HRSP_CREDITS)
       violation($sformatf("RSP credits above %0d", HRSP_CREDITS), cycle);
     if (snp_credit && ++snp_credits > int'(max_snp_credits))

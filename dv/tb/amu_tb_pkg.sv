@@ -125,6 +125,7 @@ package amu_tb_pkg;
     int unsigned fetch_slots = FETCH_SLOTS;
     int unsigned wb_ids = WB_IDS;
     int unsigned evict_low_water = EVICT_LOW_WATER;
+    int unsigned gnt_credits = FILL_BUFS;  // one per fill buffer of the build
     bit fp_en = 1'b0;
     bit sync_en = 1'b0;
     int unsigned seed = 1;

@@ -1377,7 +1377,7 @@ class amu_tb_tests;
           $sformatf(
           "fabric holds %0d request credits after reset, expected %0d", env.drv.credits, REQ_CREDITS
           ));
-    if (env.home.gnt_credits != GNT_CREDITS || env.home.rsp_credits != HRSP_CREDITS ||
+    if (env.home.gnt_credits != int'(cfg.gnt_credits) || env.home.rsp_credits != HRSP_CREDITS ||
         env.home.snp_credits != SNP_CREDITS)
       tb_fail($sformatf(
               "home holds GNT %0d RSP %0d SNP %0d credits after reset",
@@ -1671,7 +1671,7 @@ class amu_tb_tests;
     wait_cycles(10);
     reg_expect(REG_ERR_STATUS, '1, 32'h1 << ERR_BIT_PROTOCOL, {"ERR_STATUS after ", what});
     reg_expect(REG_ERR_CAPTURE, '1, 32'h0, {"ERR_CAPTURE after ", what});
-    if (env.home.gnt_credits != GNT_CREDITS || env.home.rsp_credits != HRSP_CREDITS)
+    if (env.home.gnt_credits != int'(cfg.gnt_credits) || env.home.rsp_credits != HRSP_CREDITS)
       tb_fail($sformatf(
               "home holds GNT %0d RSP %0d credits after %s",
               env.home.gnt_credits,

@@ -571,7 +571,7 @@ task automatic test_gated_credits();
   reg_expect(REG_ERR_STATUS, '1, 32'h1 << ERR_BIT_PROTOCOL,
              "ERR_STATUS after beats sent while gated");
   reg_expect(REG_ERR_CAPTURE, '1, 32'h0, "ERR_CAPTURE after beats sent while gated");
-  if (env.home.gnt_credits != GNT_CREDITS || env.home.rsp_credits != HRSP_CREDITS)
+  if (env.home.gnt_credits != int'(cfg.gnt_credits) || env.home.rsp_credits != HRSP_CREDITS)
     tb_fail($sformatf(
             "home holds GNT %0d RSP %0d credits after beats sent while gated",
             env.home.gnt_credits,
