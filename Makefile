@@ -16,7 +16,7 @@ RTL_LIST := $(BUILD_DIR)/rtl.f
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
   -j 2 --build-jobs 2 -O2
 
-.PHONY: all lint elab test test-one sim unit model mutants synth pnr clean
+.PHONY: all lint elab test test-one sim unit model mutants synth pnr pnr-report gls gls-rtl clean
 all: lint test elab
 
 # The file list is rewritten so that a mutant's copy of rtl/ can stand in.
@@ -135,15 +135,51 @@ model:
 	done
 
 # SYNTHESIS AND LAYOUT (outside CI)
-FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(CURDIR)/$(BUILD_DIR)/flow
+# make synth takes the default sizes. make pnr lays out the whole top level at
+# the reduced sizes below, with the same config and SDC, in its own work area.
+PNR_SIZES := FP_EN 1 SYNC_EN 1 LINES 8 ENTRIES 8 FETCH_SLOTS 2 WB_IDS 2 EVICT_LOW_WATER 4 \
+  FILL_BUFS 2 BARRIERS 2 MONITOR_KEYS 2
+PNR_WORK := $(CURDIR)/$(BUILD_DIR)/pnr
+FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+SYNTH_FLOW = $(FLOW_MAKE) WORK_HOME=$(CURDIR)/$(BUILD_DIR)/flow
+PNR_FLOW = $(FLOW_MAKE) WORK_HOME=$(PNR_WORK) VERILOG_TOP_PARAMS="$(PNR_SIZES)" SYNTH_HIERARCHICAL=0
 
 synth:
-	$(FLOW_MAKE) synth
-	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl
 
 pnr:
-	$(FLOW_MAKE)
+	$(PNR_FLOW)
+	rm -f $(PNR_WORK)/reports/asap7/amu/base/amu_signoff.rpt
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_final.tcl
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@scripts/pnr_report.py $(PNR_WORK) | tee $(BUILD_DIR)/pnr_results.md
+
+# GATE-LEVEL RUN (outside CI)
+# The synthesized netlist of the layout build in Icarus, from unknown state.
+# gls-rtl runs the same bench on the RTL in Verilator, because Icarus cannot
+# read the RTL.
+GLS_NETLIST := $(PNR_WORK)/results/asap7/amu/base/1_2_yosys.v
+GLS_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_PARAMS := $(shell echo $(PNR_SIZES) | awk '{ for (i = 1; i < NF; i += 2) printf "-G%s=%s ", $$i, $$(i + 1) }')
+
+gls: $(GLS_NETLIST) dv/gls/amu_gls_tb.sv syn/models/fakeregfile_128x64.v
+	@mkdir -p $(BUILD_DIR)/gls
+	iverilog -g2012 -DAMU_GLS_NETLIST -s amu_gls_tb -o $(BUILD_DIR)/gls/amu_gls.vvp \
+	  dv/gls/amu_gls_tb.sv syn/models/fakeregfile_128x64.v $(GLS_NETLIST) $(GLS_CELLS) \
+	  2> $(BUILD_DIR)/gls/iverilog.log || { tail -20 $(BUILD_DIR)/gls/iverilog.log; exit 1; }
+	vvp -n $(BUILD_DIR)/gls/amu_gls.vvp | tee $(BUILD_DIR)/gls/amu_gls.log
+	@grep -q "^amu_gls_tb: PASS" $(BUILD_DIR)/gls/amu_gls.log
+
+gls-rtl: $(RTL_LIST) dv/gls/amu_gls_tb.sv
+	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -f $(RTL_LIST) dv/gls/amu_gls_tb.sv --top-module amu_gls_tb \
+	  $(filter-out -GFP_EN=% -GSYNC_EN=%,$(GLS_PARAMS)) -Mdir $(BUILD_DIR)/gls_rtl > $(BUILD_DIR)/gls_rtl.log 2>&1 || \
+	  { tail -40 $(BUILD_DIR)/gls_rtl.log; exit 1; }
+	$(BUILD_DIR)/gls_rtl/Vamu_gls_tb +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD_DIR)/gls_rtl/amu_gls.log
+	@grep -q "^amu_gls_tb: PASS" $(BUILD_DIR)/gls_rtl/amu_gls.log
 
 # MUTANTS
 mutants:

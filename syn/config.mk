@@ -10,7 +10,7 @@ export VERILOG_INCLUDE_DIRS = $(AMU_ROOT)/rtl
 export VERILOG_DEFINES = -D SYNTHESIS
 export SDC_FILE = $(AMU_ROOT)/syn/constraints.sdc
 
-# Reduced sizes for layout are passed here, for example "LINES 64 ENTRIES 32".
+# make pnr passes the reduced sizes here, as name and value pairs.
 export VERILOG_TOP_PARAMS ?=
 
 # SYNTHESIS
@@ -19,8 +19,10 @@ export SYNTH_ARGS = -noabc
 # Each module is mapped by its own ABC run with the area script. The flow's
 # mapping ABC runs whatever -noabc says, and on the flat design, or with the
 # speed script, its choice computation takes over 20 minutes on the line
-# directory's tag compares and slot decoders.
-export SYNTH_HIERARCHICAL = 1
+# directory's tag compares and slot decoders. The layout build at reduced
+# sizes is synthesized flat, which takes about 4 minutes and gives 14 % fewer
+# cells than the hierarchical run.
+export SYNTH_HIERARCHICAL ?= 1
 export ABC_AREA = 1
 # The platform adder map is left out, so that Yosys maps the adders itself.
 export ADDER_MAP_FILE :=
