@@ -224,7 +224,7 @@ module amu_gls_tb #(
   // MODEL FUNCTIONS
   function automatic logic [63:0] initial_word(int line, int word);
     logic [63:0] index;
-    index = 64'(line * 8 + word + 1);
+    index = 64'(line) * 64'd8 + 64'(word) + 64'd1;
     return 64'h0123_4567_89AB_CDEF ^ (index * 64'h9E37_79B9_7F4A_7C15);
   endfunction
 
@@ -816,8 +816,10 @@ module amu_gls_tb #(
     bar_count = 0;
     bar_gen = 16'h0;
 
-    // Reset from unknown state, inputs idle
-    rst_ni = 1'b0;
+    // Reset from unknown state, inputs idle. The reset input falls before the
+    // first clock edge, so that RTL flops see the edge of their asynchronous
+    // reset whatever their random start.
+    rst_ni = 1'b1;
     fab_req_valid_i = 1'b0;
     fab_req_flit_i = '0;
     fab_rsp_credit_i = 1'b0;
@@ -837,6 +839,7 @@ module amu_gls_tb #(
     apb_pwdata_i = '0;
     apb_pstrb_i = 4'hF;
     apb_pprot_i = 3'b0;
+    #0.5 rst_ni = 1'b0;
     repeat (8) next_cycle();
     rst_ni = 1'b1;
     repeat (20) next_cycle();
