@@ -16,7 +16,7 @@ RTL_LIST := $(BUILD_DIR)/rtl.f
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
   -j 2 --build-jobs 2 -O2
 
-.PHONY: all lint elab test test-one sim unit model mutants synth pnr pnr-report gls gls-rtl clean
+.PHONY: all lint elab test test-one sim unit model mutants synth pnr pnr-unit pnr-report gls-synth gls gls-rtl clean
 all: lint test elab
 
 # The file list is rewritten so that a mutant's copy of rtl/ can stand in.
@@ -135,38 +135,63 @@ model:
 	done
 
 # SYNTHESIS AND LAYOUT (outside CI)
-# make synth takes the default sizes. make pnr lays out the whole top level at
-# the reduced sizes below, with the same config and SDC, in its own work area.
+# make synth takes the default sizes. At the reduced sizes below the whole top
+# level is far over what the flow lays out in one piece, so make pnr lays out
+# each unit on its own, with the same config and SDC and its share of the
+# sizes, in a work area of its own. The always-on units share one block.
 PNR_SIZES := FP_EN 1 SYNC_EN 1 LINES 8 ENTRIES 8 FETCH_SLOTS 2 WB_IDS 2 EVICT_LOW_WATER 4 \
   FILL_BUFS 2 BARRIERS 2 MONITOR_KEYS 2
+PNR_UNITS := line_store always_on ingress exec req_table sync line_dir coh_req
+PNR_PARAMS_line_store := LINES 8
+PNR_PARAMS_always_on := FP_EN 1 SYNC_EN 1 FILL_BUFS 2
+PNR_PARAMS_ingress := FP_EN 1 SYNC_EN 1 BARRIERS 2
+PNR_PARAMS_exec := FP_EN 1 SYNC_EN 1 LINES 8
+PNR_PARAMS_req_table := ENTRIES 8
+PNR_PARAMS_sync := LINES 8 ENTRIES 8 BARRIERS 2 MONITOR_KEYS 2
+PNR_PARAMS_line_dir := LINES 8 EVICT_LOW_WATER 4 FP_EN 1
+PNR_PARAMS_coh_req := LINES 8 FETCH_SLOTS 2 WB_IDS 2 FILL_BUFS 2
 PNR_WORK := $(CURDIR)/$(BUILD_DIR)/pnr
 FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 SYNTH_FLOW = $(FLOW_MAKE) WORK_HOME=$(CURDIR)/$(BUILD_DIR)/flow
-PNR_FLOW = $(FLOW_MAKE) WORK_HOME=$(PNR_WORK) VERILOG_TOP_PARAMS="$(PNR_SIZES)" SYNTH_HIERARCHICAL=0
+UNIT_FLOW = $(FLOW_MAKE) WORK_HOME=$(PNR_WORK)/$(UNIT) DESIGN_NAME=amu_$(UNIT) \
+  VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(UNIT))" SYNTH_HIERARCHICAL=0
 
 synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl
 
+# Every unit runs, and the target fails if any of them misses.
 pnr:
-	$(PNR_FLOW)
-	rm -f $(PNR_WORK)/reports/asap7/amu/base/amu_signoff.rpt
-	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_final.tcl
-	@$(MAKE) --no-print-directory pnr-report
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
+
+pnr-unit:
+	$(UNIT_FLOW)
+	rm -f $(PNR_WORK)/$(UNIT)/reports/asap7/amu/base/amu_signoff.rpt
+	$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_final.tcl
 
 pnr-report:
-	@scripts/pnr_report.py $(PNR_WORK) | tee $(BUILD_DIR)/pnr_results.md
+	@scripts/pnr_report.py $(foreach unit,$(PNR_UNITS),$(unit)=$(PNR_WORK)/$(unit)) | \
+	  tee $(BUILD_DIR)/pnr_results.md
 
 # GATE-LEVEL RUN (outside CI)
-# The synthesized netlist of the layout build in Icarus, from unknown state.
-# gls-rtl runs the same bench on the RTL in Verilator, because Icarus cannot
-# read the RTL.
-GLS_NETLIST := $(PNR_WORK)/results/asap7/amu/base/1_2_yosys.v
+# The whole top level at the reduced sizes, synthesized only, runs in Icarus
+# from unknown state. gls-rtl runs the same bench on the RTL in Verilator,
+# because Icarus cannot read the RTL.
+GLS_WORK := $(PNR_WORK)/top
+GLS_NETLIST := $(GLS_WORK)/results/asap7/amu/base/1_2_yosys.v
 GLS_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_PARAMS := $(shell echo $(PNR_SIZES) | awk '{ for (i = 1; i < NF; i += 2) printf "-G%s=%s ", $$i, $$(i + 1) }')
 
-gls: $(GLS_NETLIST) dv/gls/amu_gls_tb.sv syn/models/fakeregfile_128x64.v
+gls-synth:
+	$(FLOW_MAKE) WORK_HOME=$(GLS_WORK) VERILOG_TOP_PARAMS="$(PNR_SIZES)" SYNTH_HIERARCHICAL=0 synth
+
+gls: gls-synth dv/gls/amu_gls_tb.sv syn/models/fakeregfile_128x64.v
 	@mkdir -p $(BUILD_DIR)/gls
 	iverilog -g2012 -DAMU_GLS_NETLIST -s amu_gls_tb -o $(BUILD_DIR)/gls/amu_gls.vvp \
 	  dv/gls/amu_gls_tb.sv syn/models/fakeregfile_128x64.v $(GLS_NETLIST) $(GLS_CELLS) \

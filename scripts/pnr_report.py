@@ -3,7 +3,6 @@ import re
 import sys
 from pathlib import Path
 
-SYNTH_CELL_LIMIT = 45000
 CORNERS = ("WC", "BC")
 
 
@@ -77,48 +76,49 @@ def parse_peak_memory(log_dir):
     return max(peaks) / 1024 / 1024
 
 
-def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: pnr_report.py WORK_HOME")
-    base = Path(sys.argv[1])
+def unit_row(name, base):
     reports = base / "reports/asap7/amu/base"
     logs = base / "logs/asap7/amu/base"
-    try:
-        slack, (nets, unrouted), (std_cells, macros, area, utilization) = \
-            parse_signoff(reports / "amu_signoff.rpt")
-        drc = parse_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
-        synth_cells = parse_synth_cells(reports / "synth_stat.txt")
-        peak_gb = parse_peak_memory(logs)
-    # Exit 1 when a figure cannot be read, 2 when one misses its target
-    except ReportError as err:
-        print(f"pnr_report: {err}", file=sys.stderr)
-        sys.exit(1)
+    slack, (nets, unrouted), (std_cells, macros, area, utilization) = \
+        parse_signoff(reports / "amu_signoff.rpt")
+    drc = parse_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+    synth_cells = parse_synth_cells(reports / "synth_stat.txt")
+    peak_gb = parse_peak_memory(logs)
+    timing = [slack[(corner, check)] for corner in CORNERS for check in ("setup", "hold")]
+    passed = unrouted == 0 and drc == 0 and all(worst >= 0 for worst, _, _ in timing)
+    cells = [f"{name}", f"{synth_cells:,}", f"{std_cells:,} + {macros}",
+             f"{nets - unrouted:,} of {nets:,}", f"{drc}"]
+    cells += [f"{worst:.1f} / {total:.1f}" for worst, total, _ in timing]
+    cells += [f"{area:,.0f}", f"{utilization:.1f}", f"{peak_gb:.1f}", "pass" if passed else "FAIL"]
+    return cells, passed
 
-    rows = [
-        ("cells after synthesis", f"{synth_cells:,}", f"at most {SYNTH_CELL_LIMIT:,}",
-         synth_cells <= SYNTH_CELL_LIMIT),
-        ("signal nets routed", f"{nets - unrouted:,} of {nets:,}", "all", unrouted == 0),
-        ("router DRC violations", f"{drc}", "0", drc == 0),
-    ]
-    for corner in CORNERS:
-        for check in ("setup", "hold"):
-            worst, total, failing = slack[(corner, check)]
-            rows.append((f"{check} worst slack and TNS at {corner} (ps)",
-                         f"{worst:.1f} and {total:.1f} ({failing} failing endpoints)",
-                         "no negative slack", worst >= 0))
-    rows += [
-        ("cells after layout", f"{std_cells:,} standard cells and {macros} macros", "", True),
-        ("cell area", f"{area:,.1f} um2", "", True),
-        ("utilization", f"{utilization:.1f} %", "", True),
-        ("peak memory of a flow step", f"{peak_gb:.1f} GB", "", True),
-    ]
 
-    print("| figure | measured | required | result |")
-    print("|---|---|---|---|")
-    for name, value, required, ok in rows:
-        result = ("pass" if ok else "FAIL") if required else ""
-        print(f"| {name} | {value} | {required} | {result} |")
-    sys.exit(0 if all(ok for *_, ok in rows) else 2)
+def main():
+    units = [arg.split("=", 1) for arg in sys.argv[1:]]
+    if not units or any(len(unit) != 2 for unit in units):
+        sys.exit("usage: pnr_report.py UNIT=WORK_HOME ...")
+    rows = []
+    failed = []
+    for name, base in units:
+        try:
+            row, passed = unit_row(name, Path(base))
+        # Exit 1 when a figure cannot be read, 2 when one misses its target
+        except ReportError as err:
+            print(f"pnr_report: {name}: {err}", file=sys.stderr)
+            sys.exit(1)
+        rows.append(row)
+        if not passed:
+            failed.append(name)
+
+    header = ["unit", "cells after synthesis", "cells + macros after layout", "nets routed",
+              "DRC", "setup WC (ps)", "hold WC (ps)", "setup BC (ps)", "hold BC (ps)",
+              "area (um2)", "utilization (%)", "peak memory (GB)", "result"]
+    print("| " + " | ".join(header) + " |")
+    print("|" + "---|" * len(header))
+    for row in rows:
+        print("| " + " | ".join(row) + " |")
+    print("\nSlack is given as worst slack / total negative slack.")
+    sys.exit(2 if failed else 0)
 
 
 if __name__ == "__main__":

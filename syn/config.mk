@@ -5,12 +5,14 @@ export DESIGN_NICKNAME ?= amu
 # SOURCES
 # The RTL list is read from rtl/amu.f, so a new file needs no change here.
 export AMU_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))..)
-export VERILOG_FILES ?= $(addprefix $(AMU_ROOT)/,$(filter %.sv %.v,$(shell cat $(AMU_ROOT)/rtl/amu.f)))
+export VERILOG_FILES ?= $(addprefix $(AMU_ROOT)/,$(filter %.sv %.v,$(shell cat $(AMU_ROOT)/rtl/amu.f))) \
+  $(AMU_ROOT)/syn/amu_always_on.sv
 export VERILOG_INCLUDE_DIRS = $(AMU_ROOT)/rtl
 export VERILOG_DEFINES = -D SYNTHESIS
 export SDC_FILE = $(AMU_ROOT)/syn/constraints.sdc
 
-# make pnr passes the reduced sizes here, as name and value pairs.
+# make pnr names the unit in DESIGN_NAME and passes its reduced sizes here,
+# as name and value pairs.
 export VERILOG_TOP_PARAMS ?=
 
 # SYNTHESIS
@@ -19,9 +21,9 @@ export SYNTH_ARGS = -noabc
 # Each module is mapped by its own ABC run with the area script. The flow's
 # mapping ABC runs whatever -noabc says, and on the flat design, or with the
 # speed script, its choice computation takes over 20 minutes on the line
-# directory's tag compares and slot decoders. The layout build at reduced
-# sizes is synthesized flat, which takes about 4 minutes and gives 14 % fewer
-# cells than the hierarchical run.
+# directory's tag compares and slot decoders. The units laid out at reduced
+# sizes, and the gate-level netlist, are synthesized flat. For the whole top
+# level that takes about 4 minutes and gives 14 % fewer cells.
 export SYNTH_HIERARCHICAL ?= 1
 export ABC_AREA = 1
 # The platform adder map is left out, so that Yosys maps the adders itself.
@@ -45,4 +47,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY_LB_ADDON = 0.20
+# A unit laid out on its own has up to 3,300 ports on a core sized for its
+# cells, so pins may sit on neighbouring tracks.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT = 100

@@ -17,6 +17,10 @@ set_output_delay -max $io_max -clock $clk_name [all_outputs]
 set_output_delay -min $io_min -clock $clk_name [all_outputs]
 
 # RESET
-# rst_ni asserts asynchronously and is released through the two-flop
-# synchronizer, so its path into the synchronizer is not timed.
-set_false_path -from [get_ports rst_ni]
+# At the top level rst_ni asserts asynchronously and is released through the
+# two-flop synchronizer, so its path into the synchronizer is not timed. A unit
+# laid out on its own gets the synchronized reset, whose release is timed like
+# any other input.
+if {$::env(DESIGN_NAME) eq "amu_top"} {
+  set_false_path -from [get_ports rst_ni]
+}
