@@ -57,11 +57,9 @@ def parse_drc(report_path, log_path):
 
 
 def parse_synth_cells(path):
-    text = read(path)
-    hierarchy = text.split("=== design hierarchy ===")
-    if len(hierarchy) != 2:
-        raise ReportError(f"{path}: no design hierarchy section")
-    m = re.search(r"^\s+(\d+)\s+\S+\s+cells$", hierarchy[1], re.MULTILINE)
+    # A hierarchical run gives the total after the hierarchy, a flat run once
+    text = read(path).split("=== design hierarchy ===")[-1]
+    m = re.search(r"^\s+(\d+)\s+\S+\s+cells$", text, re.MULTILINE)
     if not m:
         raise ReportError(f"{path}: no total cell count")
     return int(m[1])
