@@ -60,12 +60,20 @@ the flits do not change with the parameters.
      - 40
      - 2 to ``LINES``/2
      - the evictor runs while Invalid plus Evicting lines are fewer than this
+   * - ``BARRIERS``
+     - 64
+     - 2 to 64, power of two
+     - barriers, ids 0 to ``BARRIERS``-1
+   * - ``MONITOR_KEYS``
+     - 32
+     - 2 to 32
+     - wait monitor keys, before the limit by ``LINES`` below
 
-Fixed sizes: 64 barriers, 8 fill buffers, 32 quiet cycles before idle
-gating. The wait monitor scales with the build: it has ``min(32, LINES/2)``
-keys and parks at most ``3 * ENTRIES / 4`` waits (32 keys and 96 waits at the
-default sizes), so a small build still keeps a quarter of its entries and half
-of its lines free for the operations that wake the waiters.
+Fixed sizes: 8 fill buffers, 32 quiet cycles before idle gating. The wait
+monitor scales with the build. It has ``min(MONITOR_KEYS, LINES/2)`` keys and
+parks at most ``3 * ENTRIES / 4`` waits (32 keys and 96 waits at the default
+sizes), so a small build still keeps a quarter of its entries and half of its
+lines free for the operations that wake the waiters.
 
 Ports
 -----
@@ -353,6 +361,11 @@ beat spends one. A receiver returns a credit by asserting its credit output
 for one cycle, one credit per cycle at most. There is no ready signal, so the
 request port accepts a flit in every cycle in which the fabric holds a credit.
 
+A request flit sent without a credit breaks this rule. If the ingress FIFO
+has a free entry the flit is taken in as usual. If the FIFO is full the flit
+is dropped, gets no response and sets the PROTOCOL bit of ERR_STATUS, and no
+credit is returned for it.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 12 20 50
@@ -573,9 +586,9 @@ gives the correctly rounded sum.
 Barriers and the wait monitor
 -----------------------------
 
-Each of the 64 barriers has an enable, a participant count of 1 to 256, an
-arrival count and a 16-bit generation. They are set up through the barrier
-registers.
+Each of the ``BARRIERS`` barriers (64 by default) has an enable, a
+participant count of 1 to 256, an arrival count and a 16-bit generation. They
+are set up through the barrier registers.
 
 - BARRIER_ARRIVE increments the arrival count. The arrival that brings it to
   the participant count completes the barrier. The count returns to 0, the
@@ -584,20 +597,32 @@ registers.
 - Every arrival answers at once with the generation it joined, which is the
   generation before any increment, and the completed flag.
 - Arrivals after a completion count toward the next generation.
-- A barrier setup (a write of BAR_CONFIG) sets the arrival count to 0 and
-  wakes the barrier's waiters. A write of BAR_GEN sets the generation, keeps
-  the arrival count and wakes the waiters. Both are applied between arrivals.
-- A setup write is applied after every barrier op that was valid on the
-  request port up to its APB access cycle, and before every later one, however
-  long those ops wait inside the unit. Up to 8 setup writes can wait for
-  earlier barrier ops. A ninth makes the oldest apply at once, ahead of the
-  ops it waited for.
-- While a setup write waits, the barrier registers show the selected barrier
-  as the waiting writes will leave it. BAR_CONFIG and BAR_GEN read the value
-  last written, and BAR_STATUS reads 0 after a BAR_CONFIG write. The waiters
-  are woken once the write is applied.
+- A write of BAR_CONFIG sets the enable and the participant count, sets the
+  arrival count to 0 and wakes the barrier's waiters. A write of BAR_GEN sets
+  the generation, keeps the arrival count and wakes the waiters. Both are
+  called setup writes, and each is applied between two barrier ops.
 
-The wait monitor has 32 keys. A key is an 8-byte word of a held line
+Setup writes are held in order with the barrier ops, one at a time. Let ``t``
+be the first access cycle of a setup write (PSEL and PENABLE high). The
+earlier barrier ops are the BARRIER_ARRIVE and WAIT_BARRIER flits that the
+request port took in, in cycles before ``t``, on any barrier. A flit that was
+dropped is not one of them.
+
+- The write is applied after every earlier barrier op and before every other
+  barrier op, however long the earlier ops wait inside the unit.
+- PREADY is low in cycle ``t`` and stays low until the write has been applied.
+  The transfer completes no earlier than cycle ``t``\ +1 and no later than the
+  later of cycle ``t``\ +1 and the cycle before the response of the last
+  earlier barrier op is valid on the response port.
+- The earlier ops may wait for request table entries, and so for response
+  credits, and the write waits with them.
+- Because the transfer is held, no other APB transfer can start until the
+  write is applied. A read of BAR_CONFIG, BAR_GEN or BAR_STATUS always returns
+  the applied state.
+- A setup write while BAR_SELECT names a barrier of ``BARRIERS`` or more is
+  held and completes in the same way, and changes nothing.
+
+The wait monitor has 32 keys (as scaled under Parameters). A key is an 8-byte word of a held line
 (WAIT_ADDR, the aligned 8-byte word that contains the waited word) or a
 barrier id (WAIT_BARRIER). A wait that parks joins the key's waiters, taking a
 free key if its word or barrier has none. At most 96 waits are parked at one
@@ -605,8 +630,8 @@ time, so the request table always has room for other requests.
 
 A wait that should park is answered NOT_PARKED at once when:
 
-- no key exists for its word or barrier and all 32 keys are in use, or
-- 96 waits are parked, or
+- no key exists for its word or barrier and every key is in use, or
+- the park quota of waits is parked, or
 - a drain has started.
 
 A key is woken by:
@@ -663,12 +688,10 @@ competing requester's writes only at our ownership boundaries.
        after every earlier arrival.
    * - barrier ops on different barriers, barrier ops and line ops
      - Order free.
-   * - barrier arrivals and APB setup of that barrier
-     - Each arrival is applied wholly before or wholly after the setup. An
-       arrival valid on the port 8 or more cycles before the APB access cycle
-       of the write (PSEL, PENABLE and PREADY high) is applied before it, and
-       one valid 8 or more cycles after is applied after it. Between those,
-       the order is free.
+   * - barrier ops and a setup write of that barrier
+     - Exact, as given under Barriers and the wait monitor. An op taken in
+       before the first access cycle of the write sees the barrier before
+       the write, and every later op sees it after.
    * - a snoop and a hit
      - Given under Snoops. Requests are performed either before the release
        or after the refetch, in arrival order in both cases.
@@ -699,8 +722,8 @@ answered:
 4. ERR_ALIGN for an address that is not a multiple of the size, in ops that
    take a size.
 
-A barrier op with an ``addr`` of 64 or more, or naming a barrier that is not
-enabled, is answered ERR_BARRIER.
+A barrier op with an ``addr`` of ``BARRIERS`` or more, or naming a barrier
+that is not enabled, is answered ERR_BARRIER.
 
 A Grant with error for a line ends its fetch. Let ``g`` be the cycle the Grant
 with error is valid on GNT.
@@ -879,7 +902,9 @@ Registers
 ---------
 
 APB4 slave, 32-bit, byte addresses. Every transfer completes in its first
-access cycle with no wait states once the unit is out of reset. PREADY is low
+access cycle with no wait states once the unit is out of reset, except a
+setup write (BAR_CONFIG or BAR_GEN with ``SYNC_EN`` = 1), which is held as
+given under Barriers and the wait monitor. PREADY is low
 while ``rst_ni`` is low and until the synchronized reset has released, so a
 transfer begun in reset waits and then completes. An address that is not in
 the map, or not a multiple of 4, is answered with PSLVERR, reads 0 and ignores
@@ -943,12 +968,13 @@ reserved bits read 0. PSTRB and PPROT are ignored.
      - BAR_SELECT
      - RW
      - 0x00000000
-     - [5:0] barrier addressed by BAR_CONFIG, BAR_GEN and BAR_STATUS
+     - [5:0] barrier addressed by BAR_CONFIG, BAR_GEN and BAR_STATUS,
+       below ``BARRIERS``
    * - 0x044
      - BAR_CONFIG
      - RW
      - 0x00000000
-     - [0] ENABLE, [15:8] participants minus one. A write applies the setup.
+     - [0] ENABLE, [15:8] participants minus one. A write is a setup write.
    * - 0x048
      - BAR_GEN
      - RW
@@ -970,12 +996,15 @@ Register effects:
   that same cycle is captured. The opcode field holds the request's opcode
   (0xE for ERR_OPCODE).
 - BAR_CONFIG, BAR_GEN and BAR_STATUS read and write the barrier selected by
-  BAR_SELECT. Every barrier resets disabled, with one participant, generation
-  0 and no arrivals. A BAR_CONFIG write sets the arrival count to 0 and wakes
-  the waiters even if the value does not change. Clearing ENABLE also wakes
-  them, and later ops to the barrier get ERR_BARRIER.
-- With ``SYNC_EN`` = 0 the four barrier registers read 0 and ignore writes,
-  without PSLVERR.
+  BAR_SELECT, and read 0 while BAR_SELECT is ``BARRIERS`` or more. Every
+  barrier resets disabled, with one participant, generation 0 and no
+  arrivals. A BAR_CONFIG write sets the arrival count to 0 and wakes the
+  waiters even if the value does not change. Clearing ENABLE also wakes them,
+  and later ops to the barrier get ERR_BARRIER.
+- With ``SYNC_EN`` = 0 a write of BAR_CONFIG or BAR_GEN completes in its
+  first access cycle with PSLVERR and changes nothing. The four barrier
+  registers read 0 without PSLVERR, and a BAR_SELECT write is ignored without
+  PSLVERR.
 - STATUS.IDLE is 1 when no request table entry is in use and no line is being
   fetched, filled or given back. Held lines do not count.
 
@@ -989,15 +1018,22 @@ always-on part runs behind its own clock gate.
   buffer on the request and snoop channels, the APB select decode and the
   power controller.
 - A unit's clock is enabled while it has work and for 32 quiet cycles after.
-  Parked waits and held lines are not work, because their wake always arrives
-  as traffic.
+- Parked waits, monitor keys and held lines are not work. A request table
+  entry that holds a parked wait keeps no clock enabled, so every gate closes
+  32 cycles after the last other activity, however many waits are parked.
+- A wake always arrives as traffic, and the traffic enables the units that
+  handle it: a request (a write to a keyed word, or an arrival that completes
+  a barrier), a snoop of a keyed line, a Grant, or an APB write (a setup write
+  or the drain). Every woken wait is answered WOKEN like any other response.
 - A unit's enable rises in the cycle its first input arrives, from the front
   buffer's registered valid. Waking adds no cycle, so the hit latency target
   holds from idle.
-- A request or snoop that arrives in the cycle a gate closes is held in the
-  front buffer and handled normally. No beat is lost.
+- A request or snoop that arrives in the cycle a gate closes, or in the
+  cycles around it, is held in the front buffer and handled normally. The
+  same holds for a Grant and an APB write. No beat and no wake is lost.
 - With CTRL.IDLE_GATE_EN = 0 every enable stays on.
-- With no traffic, under 5 % of flop-cycles have their clock enabled.
+- With no traffic, under 5 % of flop-cycles have their clock enabled. This
+  holds with parked waits on every key and with lines held.
 
 Reset and drain
 ---------------
@@ -1019,13 +1055,18 @@ A reset of the unit alone, with the fabric and the home running:
   as a miss.
 - Registers, barriers and the monitor return to their reset values. Parked
   waits get no response.
+- A setup write that is held when ``rst_ni`` falls is lost. If the APB
+  master keeps the transfer open, it is taken after the release as a new
+  setup write on the reset barrier state, with no earlier barrier op.
 - After link-up rises, both sides issue their full initial credits.
 
 The drain lets software reset the unit with nothing lost. It runs as follows:
 
 1. Software writes CTRL.DRAIN = 1. We stop returning request credits, wake
    every monitor key, and from then on answer NOT_PARKED to any wait that
-   would park.
+   would park. The drain write cannot start while a setup write is held, and
+   a setup write after it is held and applied as usual, since the requests
+   already taken in are still performed.
 2. The system has the fabric return each request credit it holds with a
    CREDIT_RETURN flit. Requests it sends before that are performed.
 3. We perform every accepted request, including those still in the ingress
@@ -1094,6 +1135,8 @@ fabric sends whenever it holds a request credit.
    * - idle power
      - No traffic. Starting 64 cycles after the last response, over 10,000
        cycles, enabled flop-cycles divided by all flop-cycles is under 5 %.
+       Measured with nothing held, and again with lines held and 96 waits
+       parked on 32 keys of both kinds.
      - ``idle_power``
    * - snoop bound
      - Snoop to response within 32 cycles, as stated under Snoops, for every
