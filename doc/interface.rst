@@ -611,8 +611,8 @@ dropped is not one of them.
 - The write is applied after every earlier barrier op and before every other
   barrier op, however long the earlier ops wait inside the unit.
 - PREADY is low in cycle ``t`` and stays low until the write has been applied.
-  The transfer completes no earlier than cycle ``t``\ +1 and no later than the
-  later of cycle ``t``\ +1 and the cycle before the response of the last
+  The transfer completes no earlier than cycle ``t``\ +2 and no later than the
+  later of cycle ``t``\ +2 and the cycle before the response of the last
   earlier barrier op is valid on the response port.
 - The earlier ops may wait for request table entries, and so for response
   credits, and the write waits with them.
