@@ -306,17 +306,28 @@ answer in the same cycle. Parks and line writes reach the monitor in E3 as an
 ``amu_mon_evt_t``, in program order, so a write right behind a wait always
 wakes it and a write ahead of it is seen by its compare through forwarding.
 
-- amu_barrier keeps 64 records and closes each op's read-modify-write in E2,
-  so arrivals to one barrier run at one per cycle.
-- A BAR_CONFIG or BAR_GEN write is tagged with the count of barrier ops seen
-  on the request port up to its access cycle, and applied when that many have
-  passed E2. Every arrival that came before the write is then applied before
-  it, however long it waited in the ingress FIFO or the side chain. Up to 8
-  writes wait in a queue. The port count runs one cycle behind the port,
-  from a register in amu_top, so the engine's clock gate can follow it.
+- amu_barrier keeps ``BARRIERS`` records in flops and closes each op's
+  read-modify-write in E2, so arrivals to one barrier run at one per cycle.
+  The records have two write ports, one for the op in E2 and one for the
+  held setup.
+- Barrier ops are counted as amu_ports takes them in (``req_taken_o``), from
+  a register in amu_top, so the count runs one cycle behind the port and the
+  engine's clock gate can follow it. A flit dropped for want of a credit is
+  never counted. With the engine built a barrier op has no decode error, so
+  every counted op passes E2. A second counter drops as ops pass E2, and the
+  difference is the number of barrier ops in flight.
+- A BAR_CONFIG or BAR_GEN write is taken in its first access cycle, together
+  with the number of barrier ops in flight after that cycle's E2. The count
+  drops with every later barrier op in E2, and the setup is applied in the
+  cycle its last earlier op passes E2, after that op. amu_regs holds PREADY
+  low (``hold_o``) from the first access cycle until the barrier unit clears
+  ``setup_held_o``, so the APB bus itself keeps a second setup out. A setup
+  write therefore takes at least two wait states.
+- Register reads come straight from the records, since nothing is pending
+  once a setup write has completed.
 - Barrier completions and setups set a pending wake per barrier, sent one per
   cycle round robin.
-- The monitor has ``min(32, LINES/2)`` keys. A park joins the key of its word
+- The monitor has ``min(MONITOR_KEYS, LINES/2)`` keys. A park joins the key of its word
   or barrier, or takes the lowest free key. Whether a wait can park is decided
   in E2 and counts the park now in E3. The quota counts waits from their park
   until their wake is queued.
@@ -370,8 +381,9 @@ a reset and for 32 cycles after it.
    * - request table
      - 2
      - u_req_table (with u_rsp_send)
-     - request front buffer valid, an entry in use, or the directory busy
-       (I2 held, a line Fetching, Filling or Evicting)
+     - request front buffer valid, an entry in use that holds no parked
+       wait, the directory busy (I2 held, a line Fetching, Filling or
+       Evicting), or the sync engine busy
    * - exec
      - 3
      - u_exec (with the FP adder when built)
@@ -400,11 +412,27 @@ a reset and for 32 cycles after it.
      - clocked in every cycle
 
 Core work is any of: the request front buffer valid, a snoop in the capture
-register or in a directory tracker, an entry in use, the directory busy, the
+register or in a directory tracker, an entry in use that holds no parked
+wait, the directory busy, the
 coherent requester not idle (a fetch slot or writeback id in use, a GrantAck
 queued, a Grant event or an SRSP flit), or a drain with lines still held.
-Parked waits and held lines are not work, because their wake arrives as
-traffic. An op leaves exec and the line store at most 3 cycles after its
+Parked waits, monitor keys and held lines are not work, because their wake
+arrives as traffic. amu_rsp_send counts the entries whose WOKEN response
+waits in the result RAM, from the park to the wake, and the table is busy
+only while it has more entries in use than that. A wake then starts from
+the front buffer like any other input:
+
+- A write to a keyed word, or an arrival that completes a barrier, is a
+  request and enables every core unit and the engine.
+- A snoop of a keyed line enables the core units, and its release reaches
+  the monitor while the snoop tracker keeps them clocked.
+- A Grant arrives only for a fetch in flight, which is core work already.
+- An APB setup write or drain enables the registers and the engine through
+  the pending transfer, and the held setup keeps the engine busy.
+
+A woken key keeps the engine busy until its walker has queued the last
+waiter, and the engine's busy enables the request table, so every wake
+reaches the done queue on a clocked table. An op leaves exec and the line store at most 3 cycles after its
 entry is freed, which the quiet cycles cover. The evictor runs only while
 the directory is clocked, so below the low-water mark it can pause once the
 last writeback is acknowledged and the quiet cycles have passed, until the

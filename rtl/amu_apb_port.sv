@@ -18,6 +18,7 @@ module amu_apb_port
     output logic                  apb_pslverr_o,
     input  logic [APB_DATA_W-1:0] rdata_i,        // register selected by PADDR
     input  logic                  mapped_i,
+    input  logic                  hold_i,         // a setup write waits to be applied
     output logic                  ready_o,        // reset released, transfers complete
     output logic                  pending_o       // a transfer waits for its access cycle
 );
@@ -30,8 +31,8 @@ module amu_apb_port
   logic                  access;
 
   // PREADY is the synchronized reset itself, so a transfer completes in the
-  // first cycle after the release.
-  assign access = apb_psel_i && apb_penable_i && released_i;
+  // first cycle after the release. Only a held setup write adds wait states.
+  assign access = apb_psel_i && apb_penable_i && released_i && !hold_i;
 
   // READ DATA AND ERROR
   // Read data and PSLVERR are registered while the transfer waits for its
@@ -57,7 +58,7 @@ module amu_apb_port
   // so its access cycle takes the register bank's answer directly.
   assign apb_prdata_o  = pending_q ? rdata_q : ((access && !apb_pwrite_i) ? rdata_i : '0);
   assign apb_pslverr_o = pending_q ? slverr_q : (access && !mapped_i);
-  assign apb_pready_o  = released_i;
+  assign apb_pready_o  = released_i && !hold_i;
   assign ready_o       = released_i;
   assign pending_o     = pending_q;
 
@@ -78,8 +79,10 @@ module amu_apb_port
   `AMU_ASSERT(WdataStable, open_transfer && apb_pwrite_i |=> $stable(apb_pwdata_i))
 
   // Port invariants
-  `AMU_ASSERT(ReadyStaysHigh, apb_pready_o |=> apb_pready_o)
+  `AMU_ASSERT(ReleasedStaysHigh, released_i |=> released_i)
+  `AMU_ASSERT(HoldOnlyInAccess, hold_i |-> apb_psel_i && apb_penable_i && apb_pwrite_i)
   `AMU_ASSERT(AccessWasPending, access && $past(released_i) |-> pending_q)
+  `AMU_ASSERT(HeldTransferPending, hold_i && $past(hold_i) |-> pending_q)
   `AMU_ASSERT_KNOWN(PreadyKnown, apb_pready_o)
   `AMU_ASSERT_KNOWN(PslverrKnown, apb_pslverr_o)
 

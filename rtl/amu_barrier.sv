@@ -1,13 +1,12 @@
-// Barrier records, arrivals and waits in E2, and register setups kept in order with barrier ops.
+// Barrier records, arrivals and waits in E2, and the held register setup.
 module amu_barrier
   import amu_pkg::*;
 #(
-    // The package default is named on purpose
+    // The package defaults are named on purpose
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned BARRIERS    = amu_pkg::BARRIERS,
-    parameter int unsigned ENTRIES     = amu_pkg::ENTRIES,
+    parameter int unsigned BARRIERS = amu_pkg::BARRIERS,
+    parameter int unsigned ENTRIES  = amu_pkg::ENTRIES
     /* verilator lint_on VARHIDDEN */
-    parameter int unsigned SETUP_DEPTH = 8
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -20,14 +19,15 @@ module amu_barrier
     output data_t                           op_data_o,
     output logic                            op_match_o,     // wait on the current generation
     output amu_bar_wake_t                   wake_o,
-    input  logic                            port_op_i,      // barrier op on the request port
+    input  logic                            port_op_i,      // barrier op taken in, a cycle late
     // REGISTERS
-    input  amu_bar_setup_t                  setup_i,        // BAR_CONFIG or BAR_GEN write
+    input  amu_bar_setup_t                  setup_i,        // first access cycle of a setup write
+    output logic                            setup_held_o,
     input  barrier_id_t                     read_sel_i,
     output logic           [APB_DATA_W-1:0] read_config_o,
     output logic           [APB_DATA_W-1:0] read_gen_o,
     output logic           [APB_DATA_W-1:0] read_status_o,
-    output logic                            busy_o          // setups or wakes to go
+    output logic                            busy_o          // setup or wakes to go
 );
 
   `include "amu_assert.svh"
@@ -36,11 +36,11 @@ module amu_barrier
   localparam int unsigned CONFIG_ENABLE_BIT = 0;
   localparam int unsigned CONFIG_LAST_LSB = 8;
   localparam int unsigned DONE_BIT = 32;
-  // Barrier ops between the port and E2 hold a request credit or a table
-  // entry, so fewer than 2 * ENTRIES are in flight and the tags never alias.
-  localparam int unsigned TAG_W = ENTRY_W + 2;
-  localparam int unsigned DEPTH_W = $clog2(SETUP_DEPTH + 1);
   localparam int unsigned BAR_IW = $clog2(BARRIERS);
+  // Barrier ops between the port and E2 hold a request credit, a table
+  // entry or an I1, I2 or E1 slot.
+  localparam int unsigned FLIGHT_MAX = ENTRIES + REQ_CREDITS + 4;
+  localparam int unsigned FLIGHT_W = $clog2(FLIGHT_MAX + 1);
 
   if (BARRIERS < 2 || BARRIERS > amu_pkg::BARRIERS || (BARRIERS & (BARRIERS - 1)) != 0)
   begin : g_barriers_check
@@ -48,8 +48,7 @@ module amu_barrier
   end
 
   typedef logic [PARTS_W-1:0] parts_t;
-  typedef logic [TAG_W-1:0] tag_t;
-  typedef logic [DEPTH_W-1:0] depth_t;
+  typedef logic [FLIGHT_W-1:0] flight_t;
   typedef logic [BARRIERS-1:0] barrier_vec_t;
 
   typedef struct packed {
@@ -59,37 +58,31 @@ module amu_barrier
     gen_t   gen;
   } barrier_t;
 
-  // A setup applies once every barrier op taken at the port up to its write
-  // has passed E2, that is when the E2 count reaches its tag.
   typedef struct packed {
+    logic           valid;
     amu_bar_setup_e kind;
     barrier_id_t    barrier;
     gen_t           value;    // BAR_CONFIG or BAR_GEN bits [15:0]
-    tag_t           tag;
-  } setup_entry_t;
+  } held_setup_t;
 
   // STATE
-  barrier_t     [   BARRIERS-1:0] bar_q;
-  barrier_t     [   BARRIERS-1:0] bar_d;
-  setup_entry_t [SETUP_DEPTH-1:0] queue_q;
-  setup_entry_t [SETUP_DEPTH-1:0] queue_d;
-  depth_t                         queue_count_q;
-  depth_t                         queue_count_d;
-  tag_t                           port_count_q;  // barrier ops taken at the port
-  tag_t                           e2_count_q;  // barrier ops that passed E2
-  tag_t                           e2_count_d;
-  barrier_vec_t                   wake_pend_q;
-  barrier_vec_t                   wake_pend_d;
-  barrier_vec_t                   wake_above_q;  // round-robin positions after the last wake
-  barrier_vec_t                   wake_above_d;
+  barrier_t    [BARRIERS-1:0] bar_q;
+  barrier_t    [BARRIERS-1:0] bar_d;
+  held_setup_t                held_q;
+  flight_t                    inflight_q;  // ops taken in and not yet past E2
+  flight_t                    ahead_q;  // of those, ops the held setup waits for
+  barrier_vec_t               wake_pend_q;
+  barrier_vec_t               wake_pend_d;
+  barrier_vec_t               wake_above_q;  // round-robin positions after the last wake
+  barrier_vec_t               wake_above_d;
 
   // E2 OP
-  logic                           bar_op;
-  logic                           arrive;
-  logic                           op_ok;
-  logic                           complete;
-  logic                           arrive_done;
-  barrier_t                       cur;
+  logic                       bar_op;
+  logic                       arrive;
+  logic                       op_ok;
+  logic                       complete;
+  logic                       arrive_done;
+  barrier_t                   cur;
 
   assign bar_op = op_i.valid && (op_i.opcode inside {OP_BARRIER_ARRIVE, OP_WAIT_BARRIER});
   assign arrive = bar_op && (op_i.opcode == OP_BARRIER_ARRIVE);
@@ -113,101 +106,57 @@ module amu_barrier
     end
   end
 
-  // ORDER COUNTERS
-  tag_t inflight;
+  // HELD SETUP
+  // The setup write is taken in its first access cycle with the count of
+  // earlier barrier ops still short of E2, and applies in the cycle the last
+  // of them passes E2, after that op. The APB transfer stays open until
+  // then, so only one setup is ever held.
+  flight_t inflight_d;
+  flight_t ahead_d;
+  logic    apply;
 
-  assign e2_count_d = e2_count_q + tag_t'(bar_op);
-  assign inflight   = port_count_q - e2_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_count_q <= '0;
-      e2_count_q   <= '0;
-    end else begin
-      port_count_q <= port_count_q + tag_t'(port_op_i);
-      e2_count_q   <= e2_count_d;
-    end
-  end
-
-  // SETUP QUEUE
-  // Entries sit oldest first. Every entry whose tag the E2 count reaches in
-  // this cycle applies after this cycle's op, so setups written with no
-  // barrier op between them apply together. When the queue is full, a new
-  // write pushes the oldest setup out ahead of the ops it waits for.
-  logic         [SETUP_DEPTH-1:0] queue_valid;
-  logic         [SETUP_DEPTH-1:0] reached;
-  logic         [SETUP_DEPTH-1:0] apply;
-  logic                           queue_full;
-  logic                           push;
-  logic                           force_head;
-  depth_t                         applied;
-  depth_t                         kept;
-  setup_entry_t                   new_entry;
-
-  assign queue_full = queue_count_q == depth_t'(SETUP_DEPTH);
-  assign push = setup_i.valid;
+  assign inflight_d = inflight_q + flight_t'(port_op_i) - flight_t'(bar_op);
+  assign apply = held_q.valid && ((ahead_q == '0) || ((ahead_q == flight_t'(1)) && bar_op));
 
   always_comb begin
-    for (int k = 0; k < SETUP_DEPTH; k++) begin
-      queue_valid[k] = depth_t'(k) < queue_count_q;
-      reached[k]     = queue_valid[k] && (queue_q[k].tag == e2_count_d);
+    ahead_d = ahead_q - flight_t'(held_q.valid && bar_op);
+    if (setup_i.valid) begin
+      ahead_d = inflight_d;
     end
-  end
-
-  assign force_head = push && queue_full && !reached[0];
-
-  always_comb begin
-    apply    = reached;
-    apply[0] = reached[0] || force_head;
-    applied  = '0;
-    for (int k = 0; k < SETUP_DEPTH; k++) begin
-      applied = applied + depth_t'(apply[k]);
-    end
-  end
-
-  assign kept = queue_count_q - applied;
-
-  always_comb begin
-    new_entry.kind    = setup_i.kind;
-    new_entry.barrier = setup_i.barrier;
-    new_entry.value   = setup_i.data[GEN_W-1:0];
-    new_entry.tag     = port_count_q + tag_t'(port_op_i);
-  end
-
-  always_comb begin
-    for (int k = 0; k < SETUP_DEPTH; k++) begin
-      queue_d[k] = queue_q[k];
-      for (int source = k + 1; source < SETUP_DEPTH; source++) begin
-        if (applied == depth_t'(source - k)) begin
-          queue_d[k] = queue_q[source];
-        end
-      end
-      if (push && (kept == depth_t'(k))) begin
-        queue_d[k] = new_entry;
-      end
-    end
-    queue_count_d = kept + depth_t'(push);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_count_q <= '0;
-      queue_q       <= '0;
+      inflight_q <= '0;
+      ahead_q    <= '0;
+      held_q     <= '0;
     end else begin
-      queue_count_q <= queue_count_d;
-      queue_q       <= queue_d;
+      inflight_q <= inflight_d;
+      ahead_q    <= ahead_d;
+      if (setup_i.valid) begin
+        held_q.valid   <= 1'b1;
+        held_q.kind    <= setup_i.kind;
+        held_q.barrier <= setup_i.barrier;
+        held_q.value   <= setup_i.data[GEN_W-1:0];
+      end else if (apply) begin
+        held_q.valid <= 1'b0;
+      end
     end
   end
+
+  assign setup_held_o = held_q.valid;
 
   // BARRIER UPDATE
-  // The op in E2 comes first, then the setups applied in this cycle, oldest
-  // first, so a later write to the same field wins.
+  // The op in E2 writes first and an applied setup second, so the setup
+  // wins every field it writes.
   parts_t       count_next;
   gen_t         gen_next;
+  logic         setup_config;
   barrier_vec_t wake_set;
 
-  assign count_next = complete ? '0 : cur.count + parts_t'(1);
-  assign gen_next   = complete ? cur.gen + gen_t'(1) : cur.gen;
+  assign count_next   = complete ? '0 : cur.count + parts_t'(1);
+  assign gen_next     = complete ? cur.gen + gen_t'(1) : cur.gen;
+  assign setup_config = held_q.kind == BAR_SETUP_CONFIG;
 
   always_comb begin
     wake_set = '0;
@@ -217,17 +166,15 @@ module amu_barrier
         bar_d[b].count = count_next;
         bar_d[b].gen   = gen_next;
       end
-      for (int k = 0; k < SETUP_DEPTH; k++) begin
-        if (apply[k] && (queue_q[k].barrier == barrier_id_t'(b))) begin
-          if (queue_q[k].kind == BAR_SETUP_CONFIG) begin
-            bar_d[b].enable = queue_q[k].value[CONFIG_ENABLE_BIT];
-            bar_d[b].last   = queue_q[k].value[CONFIG_LAST_LSB+:PARTS_W];
-            bar_d[b].count  = '0;
-          end else begin
-            bar_d[b].gen = queue_q[k].value;
-          end
-          wake_set[b] = 1'b1;
+      if (apply && (held_q.barrier == barrier_id_t'(b))) begin
+        if (setup_config) begin
+          bar_d[b].enable = held_q.value[CONFIG_ENABLE_BIT];
+          bar_d[b].last   = held_q.value[CONFIG_LAST_LSB+:PARTS_W];
+          bar_d[b].count  = '0;
+        end else begin
+          bar_d[b].gen = held_q.value;
         end
+        wake_set[b] = 1'b1;
       end
     end
     if (arrive_done) begin
@@ -245,11 +192,11 @@ module amu_barrier
   end
 
   // WAKES
-  // Up to one op and several setups can wake barriers in one cycle, and the
-  // monitor takes one wake a cycle. Wakes wait in a vector and leave round
-  // robin, so each goes out within BARRIERS cycles. A wake that comes late
-  // is still correct, because a waiter that parks after the event saw the
-  // new state and can only be woken spuriously.
+  // An op and a setup can wake two barriers in one cycle, and the monitor
+  // takes one wake a cycle. Wakes wait in a vector and leave round robin, so
+  // each goes out within BARRIERS cycles. A wake that comes late is still
+  // correct, because a waiter that parks after the event saw the new state
+  // and can only be woken spuriously.
   function automatic barrier_vec_t at_or_above(input barrier_vec_t vec);
     barrier_vec_t above;
     above = vec;
@@ -303,83 +250,43 @@ module amu_barrier
     end
   end
 
-  assign busy_o = (queue_count_q != '0) || (|wake_pend_q);
+  assign busy_o = held_q.valid || (|wake_pend_q);
 
   // REGISTER READS
-  // Reads show the barrier as the waiting setups will leave it, so a read
-  // right after a write returns the value written.
+  // No setup is pending once its write has completed, so reads show the
+  // records as they are.
   barrier_t sel;
-  parts_t   sel_last;
-  logic     sel_enable;
-  parts_t   sel_count;
-  gen_t     sel_gen;
 
   assign sel = (int'(read_sel_i) < BARRIERS) ? bar_q[BAR_IW'(read_sel_i)] : '0;
 
   always_comb begin
-    sel_last   = sel.last;
-    sel_enable = sel.enable;
-    sel_count  = sel.count;
-    sel_gen    = sel.gen;
-    for (int k = 0; k < SETUP_DEPTH; k++) begin
-      if (queue_valid[k] && (queue_q[k].barrier == read_sel_i)) begin
-        if (queue_q[k].kind == BAR_SETUP_CONFIG) begin
-          sel_last   = queue_q[k].value[CONFIG_LAST_LSB+:PARTS_W];
-          sel_enable = queue_q[k].value[CONFIG_ENABLE_BIT];
-          sel_count  = '0;
-        end else begin
-          sel_gen = queue_q[k].value;
-        end
-      end
-    end
-  end
-
-  always_comb begin
     read_config_o = '0;
-    read_config_o[CONFIG_ENABLE_BIT] = sel_enable;
-    read_config_o[CONFIG_LAST_LSB+:PARTS_W] = sel_last;
+    read_config_o[CONFIG_ENABLE_BIT] = sel.enable;
+    read_config_o[CONFIG_LAST_LSB+:PARTS_W] = sel.last;
   end
 
-  assign read_gen_o    = APB_DATA_W'(sel_gen);
-  assign read_status_o = APB_DATA_W'(sel_count);
+  assign read_gen_o    = APB_DATA_W'(sel.gen);
+  assign read_status_o = APB_DATA_W'(sel.count);
 
   // ASSERTIONS
-  logic [BARRIERS-1:0]    count_ok;
-  logic [SETUP_DEPTH-1:0] overdue;
-  logic [SETUP_DEPTH-1:0] beyond_inflight;
-  logic [SETUP_DEPTH-1:0] tag_order_ok;
-  logic [SETUP_DEPTH-1:0] apply_prefix;
+  logic [BARRIERS-1:0] count_ok;
 
   always_comb begin
     for (int b = 0; b < BARRIERS; b++) begin
       count_ok[b] = bar_q[b].count <= bar_q[b].last;
     end
-    for (int k = 0; k < SETUP_DEPTH; k++) begin
-      overdue[k] = queue_valid[k] && bar_op && (queue_q[k].tag == e2_count_q);
-      beyond_inflight[k] = queue_valid[k] && ((queue_q[k].tag - e2_count_q) > inflight);
-      tag_order_ok[k] = 1'b1;
-      apply_prefix[k] = depth_t'(k) < applied;
-    end
-    for (int k = 1; k < SETUP_DEPTH; k++) begin
-      tag_order_ok[k] = !queue_valid[k] ||
-          ((queue_q[k].tag - e2_count_q) >= (queue_q[k-1].tag - e2_count_q));
-    end
   end
 
   `AMU_ASSERT(CountBelowParticipants, &count_ok)
-  `AMU_ASSERT(QueueCountBound, queue_count_q <= depth_t'(SETUP_DEPTH))
-  `AMU_ASSERT(AppliedFromQueue, applied <= queue_count_q)
-  `AMU_ASSERT(AppliedOldestFirst, apply == apply_prefix)
-  `AMU_ASSERT(PushFindsRoom, push |-> kept < depth_t'(SETUP_DEPTH))
-  `AMU_ASSERT(TagsInOrder, &tag_order_ok)
-  `AMU_ASSERT(SetupWaitsOnlyForInflight, beyond_inflight == '0)
-  // No barrier op passes E2 while a setup ordered ahead of it still waits.
-  `AMU_ASSERT(NoOpPastWaitingSetup, overdue == '0)
-  // A setup applied beside an op comes right after that op.
-  `AMU_ASSERT(SetupAfterItsOp,
-              (|apply) && bar_op && !force_head |-> (queue_q[0].tag - e2_count_q) == tag_t'(1))
-  `AMU_ASSERT(E2OpTakenAtPort, bar_op |-> inflight != '0)
-  `AMU_ASSERT(InflightBound, inflight < tag_t'(2 * ENTRIES))
+  `AMU_ASSERT(OneSetupHeld, setup_i.valid |-> !held_q.valid)
+  `AMU_ASSERT(AheadWithinInflight, held_q.valid |-> ahead_q <= inflight_q)
+  `AMU_ASSERT(InflightBound, int'(inflight_q) <= FLIGHT_MAX)
+  `AMU_ASSERT(E2OpTakenAtPort, bar_op |-> inflight_q != '0)
+  // A barrier op taken in after the setup write needs at least four cycles
+  // to reach E2, so none meets a held setup with nothing ahead of it.
+  `AMU_ASSERT(NoLaterOpBeforeSetup, held_q.valid && (ahead_q == '0) |-> !bar_op)
+  `AMU_ASSERT(HeldSetupApplies, held_q.valid && !apply |=> held_q.valid)
+  `AMU_ASSERT(AppliedOnce, apply |=> !held_q.valid || $past(setup_i.valid))
   `AMU_ASSERT(WakePicksOne, $onehot0(wake_pick))
   `AMU_ASSERT(WakeIsPending, wake_o.valid |-> wake_pend_q[BAR_IW'(wake_o.barrier)])
   `AMU_ASSERT_KNOWN(OpValidKnown, op_i.valid)
@@ -387,13 +294,14 @@ module amu_barrier
   `AMU_ASSERT_KNOWN(PortOpKnown, port_op_i)
   `AMU_ASSERT_KNOWN(SetupValidKnown, setup_i.valid)
   `AMU_ASSERT(SetupKnown, setup_i.valid |-> !$isunknown({setup_i.kind, setup_i.barrier}))
+  `AMU_ASSERT_KNOWN(SetupHeldKnown, setup_held_o)
   `AMU_ASSERT_KNOWN(WakeValidKnown, wake_o.valid)
 
   `AMU_COVER(BarrierCompletes, arrive_done)
-  `AMU_COVER(SetupWaitsForOps, (queue_count_q != '0) && !reached[0])
-  `AMU_COVER(SetupsApplyTogether, applied >= depth_t'(2))
-  `AMU_COVER(SetupBesideOpSameBarrier, apply[0] && arrive && (queue_q[0].barrier == op_i.barrier))
-  `AMU_COVER(SetupQueueOverflow, force_head)
+  `AMU_COVER(SetupWaitsForOps, held_q.valid && !apply)
+  `AMU_COVER(SetupAppliedAtOnce, held_q.valid && (ahead_q == '0))
+  `AMU_COVER(SetupBesideOpSameBarrier, apply && arrive && (held_q.barrier == op_i.barrier))
+  `AMU_COVER(SetupBesideCompletion, apply && arrive_done)
   `AMU_COVER(WakesQueued, $countones(wake_pend_q) >= 2)
 
 endmodule

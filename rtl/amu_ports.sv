@@ -12,6 +12,7 @@ module amu_ports
     input  logic                fab_req_valid_i,
     input  amu_req_flit_t       fab_req_flit_i,
     output logic                fab_req_credit_o,
+    output logic                req_taken_o,          // the port flit is taken in
     output logic                head_valid_o,
     output amu_req_flit_t       head_o,
     output logic                head_failed_o,
@@ -88,8 +89,11 @@ module amu_ports
   // REQUEST FRONT BUFFER
   // The head of the ingress FIFO is the front buffer. It takes the port flit
   // when the FIFO is empty, so the flit is held while the rest is gated.
+  logic          overrun;
+  logic          taken;
   logic          credit_return;
   logic          full;
+  req_count_t    credits_q;  // freed entries whose credit has not been returned
   logic          push;
   logic          pop;
   logic          head_free;
@@ -104,12 +108,17 @@ module amu_ports
   logic          port_fails;
   logic          head_fails;
 
-  assign credit_return = fab_req_valid_i && (fab_req_flit_i.opcode == OP_CREDIT_RETURN);
   assign occupancy = req_count_t'(head_valid_q) + tail_count_i;
   assign full = occupancy == req_count_t'(DEPTH);
 
-  // A flit on a full FIFO breaks the credit protocol and is dropped.
-  assign push = fab_req_valid_i && !credit_return && !full;
+  // A flit sent while the fabric holds no credit breaks the credit protocol.
+  // It is dropped and counted as a protocol error, so the credit count stays
+  // exact and the barrier order never counts it.
+  assign overrun = fab_req_valid_i && ((credits_q + occupancy) >= req_count_t'(DEPTH));
+  assign taken = fab_req_valid_i && !overrun;
+  assign credit_return = taken && (fab_req_flit_i.opcode == OP_CREDIT_RETURN);
+  assign push = taken && !credit_return;
+  assign req_taken_o = taken;
   assign pop = head_valid_q && head_pop_i;
 
   // The head takes the oldest tail entry, or the port flit when the tail is empty.
@@ -162,7 +171,7 @@ module amu_ports
   // REQUEST CREDITS
   // The counter starts full, so the first credits after link-up are the
   // initial grant. A drain keeps every credit that comes back.
-  req_count_t credits_q;  // freed entries whose credit has not been returned
+  // credits_q is declared with the front buffer, which checks it.
   req_count_t credits_d;
   req_count_t freed;
   logic       credit_q;
@@ -340,7 +349,7 @@ module amu_ports
     if (!rst_ni) begin
       proto_err_q <= 1'b0;
     end else begin
-      proto_err_q <= gnt_overrun || rsp_overrun || snp_overrun
+      proto_err_q <= overrun || gnt_overrun || rsp_overrun || snp_overrun
                      || ((gnt_take_o || rsp_take_o) && !coh_en_i);
     end
   end
@@ -357,9 +366,9 @@ module amu_ports
   `AMU_ASSERT_KNOWN(RspValidKnown, home_rsp_valid_i)
   `AMU_ASSERT_KNOWN(InboundCreditsKnown, {home_gnt_credit_o, home_rsp_credit_o})
 
-  // Credit protocol: the fabric sends only on a credit it holds.
-  `AMU_ASSERT(NoFlitWhenFull, fab_req_valid_i |-> !full)
-  `AMU_ASSERT(FlitHasCredit, fab_req_valid_i |-> int'(credits_q) + int'(occupancy) < DEPTH)
+  // Credit protocol: only a flit on a credit the fabric holds is taken in.
+  `AMU_ASSERT(TakenHasRoom, push |-> !full)
+  `AMU_ASSERT(TakenHasCredit, taken |-> int'(credits_q) + int'(occupancy) < DEPTH)
   `AMU_ASSERT(CreditsBounded, int'(credits_q) + int'(occupancy) <= DEPTH)
   `AMU_ASSERT(CreditOnlyLinkedUp, fab_req_credit_o |-> $past(fab_link_up_q) && !$past(drain_i))
   `AMU_ASSERT(RspCreditNotNegative, rsp_spend_i |-> rsp_credits_q != '0)
@@ -378,6 +387,7 @@ module amu_ports
   `AMU_ASSERT(RspHeldRange, rsp_held_q <= rsp_count_t'(HRSP_CREDITS))
 
   `AMU_COVER(FifoFull, full)
+  `AMU_COVER(FlitWithoutCredit, overrun)
   `AMU_COVER(BypassIntoHead, push && !head_valid_q)
   `AMU_COVER(PopAndCreditReturn, pop && credit_return)
   `AMU_COVER(BeatWhileGated, (gnt_take_o || rsp_take_o) && !coh_en_i)

@@ -18,9 +18,10 @@ module amu_regs
     input  logic         [           3:0] apb_pstrb_i,
     input  logic         [           2:0] apb_pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          apb_ready_i,      // from the APB port
+    input  logic                          apb_ready_i,      // reset released
     output logic         [APB_DATA_W-1:0] rdata_o,
     output logic                          mapped_o,
+    output logic                          hold_o,           // PREADY low for a setup write
     input  amu_err_evt_t                  err_evt_i,
     input  logic                          proto_err_i,
     input  logic                          idle_i,
@@ -33,6 +34,7 @@ module amu_regs
 
     // BARRIERS
     output amu_bar_setup_t                  bar_setup_o,
+    input  logic                            bar_held_i,
     output barrier_id_t                     bar_select_o,
     input  logic           [APB_DATA_W-1:0] bar_config_i,
     input  logic           [APB_DATA_W-1:0] bar_gen_i,
@@ -67,14 +69,23 @@ module amu_regs
   barrier_id_t                   bar_select_q;
 
   // ACCESS DECODE
-  // A transfer completes in its first access cycle once the reset has released.
+  // A transfer completes in its first access cycle once the reset has
+  // released, unless it is a setup write still held.
+  logic                          setup_write;
+  logic                          setup_access;
+  logic                          setup_issued_q;
+  logic                          hold;
   logic                          access;
   logic                          write;
   logic                          mapped;
   logic         [APB_DATA_W-1:0] rdata;
 
-  assign access = apb_psel_i && apb_penable_i && apb_ready_i;
-  assign write  = access && apb_pwrite_i;
+  assign setup_write  = apb_pwrite_i && (apb_paddr_i inside {REG_BAR_CONFIG, REG_BAR_GEN});
+  assign setup_access = SYNC_EN && apb_psel_i && apb_penable_i && apb_ready_i && setup_write;
+  assign hold         = setup_access && (!setup_issued_q || bar_held_i);
+  assign access       = apb_psel_i && apb_penable_i && apb_ready_i && !hold;
+  assign write        = access && apb_pwrite_i;
+  assign hold_o       = hold;
 
   always_comb begin
     mapped = 1'b1;
@@ -95,6 +106,10 @@ module amu_regs
       REG_BAR_STATUS: rdata = SYNC_EN ? bar_status_i : '0;
       default: mapped = 1'b0;
     endcase
+    // Without the engine a setup write has nothing to apply it.
+    if (!SYNC_EN && setup_write) begin
+      mapped = 1'b0;
+    end
   end
 
   assign rdata_o  = rdata;
@@ -133,8 +148,9 @@ module amu_regs
   assign idle_gate_en_o = idle_gate_en_q;
 
   // BARRIER SETUP
-  // A write of BAR_CONFIG or BAR_GEN goes to the barrier unit in its access
-  // cycle, which orders it against the barrier ops on the request port.
+  // A write of BAR_CONFIG or BAR_GEN goes to the barrier unit in its first
+  // access cycle, which orders it against the barrier ops on the request
+  // port, and the transfer is held until the unit has applied it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bar_select_q <= '0;
@@ -143,9 +159,17 @@ module amu_regs
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_issued_q <= 1'b0;
+    end else begin
+      setup_issued_q <= hold;
+    end
+  end
+
   always_comb begin
     bar_setup_o         = '0;
-    bar_setup_o.valid   = SYNC_EN && write && (apb_paddr_i inside {REG_BAR_CONFIG, REG_BAR_GEN});
+    bar_setup_o.valid   = setup_access && !setup_issued_q;
     bar_setup_o.kind    = (apb_paddr_i == REG_BAR_GEN) ? BAR_SETUP_GEN : BAR_SETUP_CONFIG;
     bar_setup_o.barrier = bar_select_q;
     bar_setup_o.data    = apb_pwdata_i;
@@ -222,14 +246,18 @@ module amu_regs
   `AMU_ASSERT(DrainSticky, drain_o |=> drain_o)
   `AMU_ASSERT(DrainDoneSticky, drain_done_q |=> drain_done_q)
   `AMU_ASSERT(DrainDoneAfterDrain, drain_done_q |-> drain_q)
-  `AMU_ASSERT(SetupInWriteAccess, bar_setup_o.valid |-> write)
+  `AMU_ASSERT(SetupInWriteAccess, bar_setup_o.valid |-> hold && apb_pwrite_i)
+  `AMU_ASSERT(SetupOncePerTransfer, bar_setup_o.valid |=> !bar_setup_o.valid)
+  `AMU_ASSERT(HeldOnlyInTransfer, bar_held_i |-> setup_issued_q && setup_access)
   if (!SYNC_EN) begin : g_no_sync
-    `AMU_ASSERT(NoSetupWithoutSync, !bar_setup_o.valid)
+    `AMU_ASSERT(NoSetupWithoutSync, !bar_setup_o.valid && !hold_o)
+    `AMU_ASSERT(SetupWriteRefused, apb_psel_i && setup_write |-> !mapped_o)
     `AMU_ASSERT(NoSelectWithoutSync, bar_select_o == '0)
   end
   `AMU_ASSERT_KNOWN(IrqKnown, irq_o)
 
   `AMU_COVER(ErrorWithClear, err_evt_i.valid && (err_clear != '0))
   `AMU_COVER(SlaveError, access && !mapped)
+  `AMU_COVER(SetupWriteHeld, hold && setup_issued_q)
 
 endmodule

@@ -41,7 +41,8 @@ module amu_req_table
     input  logic          rsp_credit_i,     // a response credit is held
     output logic          rsp_spend_o,
     output amu_err_evt_t  err_evt_o,
-    output logic          empty_o           // no entry in use
+    output logic          empty_o,          // no entry in use
+    output logic          busy_o            // an entry in use holds no parked wait
 );
 
   `include "amu_assert.svh"
@@ -79,6 +80,7 @@ module amu_req_table
   endfunction
 
   // FREE LIST
+  count_t               parked_count;
   logic   [ENTRIES-1:0] free_q;
   count_t               free_count_q;
   logic                 free_valid;
@@ -201,8 +203,11 @@ module amu_req_table
       .rsp_spend_o    (rsp_spend_o),
       .err_evt_o      (err_evt_o),
       .free_valid_o   (free_valid),
-      .free_entry_o   (free_entry)
+      .free_entry_o   (free_entry),
+      .parked_count_o (parked_count)
   );
+
+  assign busy_o = (free_count_q + parked_count) != count_t'(ENTRIES);
 
   // ASSERTIONS
   `AMU_ASSERT(AllocFromFree, alloc_i |-> entry_avail_o && free_q[entry_idx_t'(alloc_entry_o)])
@@ -221,6 +226,9 @@ module amu_req_table
   `AMU_ASSERT(WaitLinkNotChained,
               wait_link_i.valid |-> !(link_i && link_prev_i == wait_link_i.entry))
   `AMU_ASSERT(WaitWakeInUse, wait_wake_i.valid |-> !free_q[entry_idx_t'(wait_wake_i.entry)])
+  `AMU_ASSERT(ParkedWithinUse, int'(free_count_q) + int'(parked_count) <= ENTRIES)
+  `AMU_ASSERT(EmptyNotBusy, empty_o |-> !busy_o)
+  `AMU_ASSERT_KNOWN(BusyKnown, busy_o)
   `AMU_ASSERT_KNOWN(AllocKnown, alloc_i)
   `AMU_ASSERT_KNOWN(EntryAvailKnown, entry_avail_o)
 

@@ -17,7 +17,8 @@ module amu_rsp_send
     output logic          rsp_spend_o,
     output amu_err_evt_t  err_evt_o,
     output logic          free_valid_o,     // the entry's response leaves the port this cycle
-    output entry_t        free_entry_o
+    output entry_t        free_entry_o,
+    output logic          [$clog2(ENTRIES+1)-1:0] parked_count_o  // entries holding a parked wait
 );
 
   `include "amu_assert.svh"
@@ -72,6 +73,20 @@ module amu_rsp_send
   assign wake_push = wake_i.valid;
 
   assign done_empty = done_count_q == '0;
+
+  // Parked waits are counted so that their entries can be told apart from
+  // work. A waiter's entry is work again from its wake.
+  count_t parked_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_count_q <= '0;
+    end else begin
+      parked_count_q <= parked_count_q + count_t'(park) - count_t'(wake_push);
+    end
+  end
+
+  assign parked_count_o = parked_count_q;
 
   // A completion goes straight to the output register when nothing is queued
   // ahead of it, so a hit is answered in the cycle after E3.
@@ -191,6 +206,7 @@ module amu_rsp_send
 `endif
 
   `AMU_ASSERT(WakeOnlyParked, wake_push |-> parked_q[entry_idx_t'(wake_i.entry)])
+  `AMU_ASSERT(ParkedCount, int'(parked_count_q) == $countones(parked_q))
   `AMU_ASSERT(ParkOnce, park |-> !parked_q[entry_idx_t'(cpl_i.entry)])
   `AMU_ASSERT(DoneQueueNoOverflow,
               int'(done_count_q) + int'(push) + int'(wake_push) - int'(pop) <= ENTRIES)

@@ -27,11 +27,12 @@ module amu_sync
     // REQUEST PORT AND REGISTERS
     input  logic                            port_op_i,
     input  amu_bar_setup_t                  setup_i,
+    output logic                            setup_held_o,
     input  barrier_id_t                     read_sel_i,
     output logic           [APB_DATA_W-1:0] read_config_o,
     output logic           [APB_DATA_W-1:0] read_gen_o,
     output logic           [APB_DATA_W-1:0] read_status_o,
-    output logic                            busy_o          // setups or wakes still to go
+    output logic                            busy_o          // setup or wakes still to go
 );
 
   `include "amu_assert.svh"
@@ -57,6 +58,7 @@ module amu_sync
       .wake_o       (bar_wake),
       .port_op_i    (port_op_i),
       .setup_i      (setup_i),
+      .setup_held_o (setup_held_o),
       .read_sel_i   (read_sel_i),
       .read_config_o(read_config_o),
       .read_gen_o   (read_gen_o),

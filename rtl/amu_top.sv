@@ -100,6 +100,7 @@ module amu_top
   // are always on.
   logic            fab_link_up;
   logic            home_link_up;
+  logic            req_taken;
   logic            head_valid;
   amu_req_flit_t   head;
   logic            head_failed;
@@ -137,6 +138,7 @@ module amu_top
       .fab_req_valid_i    (fab_req_valid_i),
       .fab_req_flit_i     (fab_req_flit_i),
       .fab_req_credit_o   (fab_req_credit_o),
+      .req_taken_o        (req_taken),
       .head_valid_o       (head_valid),
       .head_o             (head),
       .head_failed_o      (head_failed),
@@ -208,8 +210,9 @@ module amu_top
 
   // SYNC ENGINE SIGNALS
   // The monitor's outputs are read only when SYNC_EN is 1. Barrier ops are
-  // counted as they arrive at the port, so barrier setups keep their order
-  // with them.
+  // counted as the port takes them in, so barrier setups keep their order
+  // with them. Every barrier op taken in with the engine built decodes
+  // without error and reaches E2, and a dropped flit is never counted.
   logic          [LINES-1:0] keyed;
   /* verilator lint_off UNUSEDSIGNAL */
   amu_sync_op_t              sync_op;
@@ -227,7 +230,7 @@ module amu_top
     if (!rst_n) begin
       port_barrier_op_q <= 1'b0;
     end else begin
-      port_barrier_op_q <= SYNC_EN && fab_req_valid_i
+      port_barrier_op_q <= SYNC_EN && req_taken
           && (fab_req_flit_i.opcode inside {OP_BARRIER_ARRIVE, OP_WAIT_BARRIER});
     end
   end
@@ -260,6 +263,7 @@ module amu_top
   logic             lines_busy;
   logic             lines_held;
   logic             table_empty;
+  logic             table_busy;
 
   // Snoops between the directory and the coherent requester
   slot_t            snp_query_slot;
@@ -344,7 +348,8 @@ module amu_top
       .rsp_credit_i   (rsp_credit),
       .rsp_spend_o    (rsp_spend),
       .err_evt_o      (err_evt),
-      .empty_o        (table_empty)
+      .empty_o        (table_empty),
+      .busy_o         (table_busy)
   );
 
   // EXECUTE AND LINE STORE
@@ -483,6 +488,7 @@ module amu_top
   logic           [APB_DATA_W-1:0] bar_read_config;
   logic           [APB_DATA_W-1:0] bar_read_gen;
   logic           [APB_DATA_W-1:0] bar_read_status;
+  logic                            bar_setup_held;
   logic                            sync_busy;
 
   if (SYNC_EN) begin : g_sync
@@ -505,6 +511,7 @@ module amu_top
         .wake_next_i  (wait_next),
         .port_op_i    (port_barrier_op_q),
         .setup_i      (bar_setup),
+        .setup_held_o (bar_setup_held),
         .read_sel_i   (bar_read_sel),
         .read_config_o(bar_read_config),
         .read_gen_o   (bar_read_gen),
@@ -529,6 +536,7 @@ module amu_top
     assign bar_read_config = '0;
     assign bar_read_gen    = '0;
     assign bar_read_status = '0;
+    assign bar_setup_held  = 1'b0;
     assign sync_busy       = 1'b0;
   end
 
@@ -539,6 +547,7 @@ module amu_top
   logic                  drain_empty;
   logic                  idle_gate_en;
   logic                  apb_ready;
+  logic                  apb_hold;
   logic                  apb_pending;
   logic [APB_DATA_W-1:0] reg_rdata;
   logic                  reg_mapped;
@@ -567,6 +576,7 @@ module amu_top
       .apb_pslverr_o(apb_pslverr_o),
       .rdata_i      (reg_rdata),
       .mapped_i     (reg_mapped),
+      .hold_i       (apb_hold),
       .ready_o      (apb_ready),
       .pending_o    (apb_pending)
   );
@@ -587,6 +597,7 @@ module amu_top
       .apb_ready_i    (apb_ready),
       .rdata_o        (reg_rdata),
       .mapped_o       (reg_mapped),
+      .hold_o         (apb_hold),
       .err_evt_i      (err_evt),
       .proto_err_i    (proto_err || port_proto_err),
       .idle_i         (idle),
@@ -597,6 +608,7 @@ module amu_top
       .idle_gate_en_o (idle_gate_en),
       .irq_o          (irq_o),
       .bar_setup_o    (bar_setup),
+      .bar_held_i     (bar_setup_held),
       .bar_select_o   (bar_read_sel),
       .bar_config_i   (bar_read_config),
       .bar_gen_i      (bar_read_gen),
@@ -607,17 +619,20 @@ module amu_top
   // Work is taken from registered state: the front buffers, the table, the
   // line states, the snoop trackers and the coherent requester. An op issued
   // from a busy table leaves exec and the line store at most 3 cycles after
-  // its entry is freed, well inside the quiet cycles.
+  // its entry is freed, well inside the quiet cycles. Entries that hold a
+  // parked wait are not work, because every wake arrives as a request, a
+  // snoop, a Grant or an APB write, and the walker that answers woken
+  // waiters keeps the table clocked through sync_busy.
   logic core_work;
 
-  assign core_work = head_valid || snp_lookup.valid || !table_empty || lines_busy
+  assign core_work = head_valid || snp_lookup.valid || table_busy || lines_busy
       || (snp_busy != '0) || !coh_idle || (drain && lines_held);
 
   always_comb begin
     work = '0;
     work[UNIT_INGRESS] = head_valid;
     work[UNIT_LINE_DIR] = core_work;
-    work[UNIT_REQ_TABLE] = head_valid || !table_empty || lines_busy;
+    work[UNIT_REQ_TABLE] = head_valid || table_busy || lines_busy || sync_busy;
     work[UNIT_EXEC] = core_work;
     work[UNIT_LINE_STORE] = core_work;
     work[UNIT_COH_REQ] = core_work;
@@ -656,9 +671,16 @@ module amu_top
       LineDirGatedIdle,
       !unit_en[UNIT_LINE_DIR] |-> !dec_valid && !snp_lookup.valid && !grant.valid && !wb_ack.valid && !line_evt.valid && !issue.valid && !alloc,
       clk_i, rst_n)
-  `AMU_ASSERT(ReqTableGatedIdle,
-              !unit_en[UNIT_REQ_TABLE] |-> !alloc && !issue.valid && !cpl.valid && !fab_rsp_valid_o,
-              clk_i, rst_n)
+  `AMU_ASSERT(
+      ReqTableGatedIdle,
+      !unit_en[UNIT_REQ_TABLE] |-> !alloc && !issue.valid && !cpl.valid && !fab_rsp_valid_o && !wait_link.valid && !wait_wake.valid,
+      clk_i, rst_n)
+  `AMU_ASSERT(
+      ApbGatedIdle,
+      !unit_en[UNIT_REGS] |-> !apb_hold && !(apb_psel_i && apb_penable_i && apb_ready),
+      clk_i, rst_n)
+  // Parked waits alone keep no unit clocked.
+  `AMU_COVER(GatedWithWaitsParked, !table_empty && !table_busy && (unit_en == '0))
   `AMU_ASSERT(
       ExecGatedIdle,
       !unit_en[UNIT_EXEC] |-> !issue.valid && !victim_req.valid && !victim_data.valid && !cpl.valid && !line_evt.valid,

@@ -259,15 +259,41 @@ module amu_wait_monitor
   assign park_ok_o  = !drain_i && quota_ok && (op_has_key || key_spare);
 
   // KEYED LINES
+  // The line vector is kept by its changes rather than decoded from every
+  // key, which would take a slot decoder per key. A new address key sets its
+  // line, and a freed address key clears its line unless another key after
+  // this cycle still names it.
   logic [LINES-1:0] keyed_d;
   logic [LINES-1:0] keyed_q;
+  logic             new_addr_key;
+  slot_t            new_slot;
+  logic             freed_addr_key;
+  slot_t            freed_slot;
+  logic             freed_slot_kept;
+
+  assign new_addr_key = (park_new != '0) && !evt_addr.barrier_key;
+  assign new_slot = evt_addr.slot;
 
   always_comb begin
-    keyed_d = '0;
+    freed_addr_key = 1'b0;
+    freed_slot     = '0;
     for (int k = 0; k < KEYS; k++) begin
-      if (used_d[k] && !addr_park[k].barrier_key) begin
-        keyed_d[SLOT_IW'(addr_park[k].slot)] = 1'b1;
-      end
+      freed_addr_key |= pick_oh[k] && !addr_park[k].barrier_key;
+      freed_slot |= {SLOT_W{pick_oh[k]}} & addr_park[k].slot;
+    end
+    freed_slot_kept = 1'b0;
+    for (int k = 0; k < KEYS; k++) begin
+      freed_slot_kept |= used_d[k] && !addr_park[k].barrier_key && (addr_park[k].slot == freed_slot);
+    end
+  end
+
+  always_comb begin
+    keyed_d = keyed_q;
+    if (freed_addr_key && !freed_slot_kept) begin
+      keyed_d[SLOT_IW'(freed_slot)] = 1'b0;
+    end
+    if (new_addr_key) begin
+      keyed_d[SLOT_IW'(new_slot)] = 1'b1;
     end
   end
 
