@@ -605,8 +605,9 @@ are set up through the barrier registers.
 Setup writes are held in order with the barrier ops, one at a time. Let ``t``
 be the first access cycle of a setup write (PSEL and PENABLE high). The
 earlier barrier ops are the BARRIER_ARRIVE and WAIT_BARRIER flits that the
-request port took in, in cycles before ``t``, on any barrier. A flit that was
-dropped is not one of them.
+request port took in, in cycles before ``t``, on any barrier id (ids of
+``BARRIERS`` or more included, which are answered ERR_BARRIER). A flit that
+was dropped is not one of them.
 
 - The write is applied after every earlier barrier op and before every other
   barrier op, however long the earlier ops wait inside the unit.
@@ -1003,8 +1004,8 @@ Register effects:
   and later ops to the barrier get ERR_BARRIER.
 - With ``SYNC_EN`` = 0 a write of BAR_CONFIG or BAR_GEN completes in its
   first access cycle with PSLVERR and changes nothing. The four barrier
-  registers read 0 without PSLVERR, and a BAR_SELECT write is ignored without
-  PSLVERR.
+  registers read 0 without PSLVERR, and writes of BAR_SELECT and BAR_STATUS
+  are ignored without PSLVERR.
 - STATUS.IDLE is 1 when no request table entry is in use and no line is being
   fetched, filled or given back. Held lines do not count.
 
@@ -1057,7 +1058,9 @@ A reset of the unit alone, with the fabric and the home running:
   waits get no response.
 - A setup write that is held when ``rst_ni`` falls is lost. If the APB
   master keeps the transfer open, it is taken after the release as a new
-  setup write on the reset barrier state, with no earlier barrier op.
+  setup write on the reset barrier state, with no earlier barrier op. Its
+  first access cycle ``t`` is the first cycle after the synchronized reset
+  has released, and it completes in cycle ``t``\ +2.
 - After link-up rises, both sides issue their full initial credits.
 
 The drain lets software reset the unit with nothing lost. It runs as follows:
