@@ -30,46 +30,46 @@ function int unsigned flops_of_enable(bit fp_en, bit sync_en, int unsigned index
     case (index)
       0: return 1403;
       1: return 20118;
-      2: return 4240;
+      2: return 4248;
       3: return 819;
       4: return 8;
       5: return 10857;
-      6: return 62;
+      6: return 63;
       default: return 0;
     endcase
     2'b01:
     case (index)
       0: return 1403;
       1: return 20118;
-      2: return 4240;
+      2: return 4248;
       3: return 846;
       4: return 8;
       5: return 10857;
-      6: return 68;
-      7: return 3923;
+      6: return 69;
+      7: return 3685;
       default: return 0;
     endcase
     2'b10:
     case (index)
       0: return 1403;
       1: return 20150;
-      2: return 4240;
+      2: return 4248;
       3: return 960;
       4: return 8;
       5: return 10857;
-      6: return 62;
+      6: return 63;
       default: return 0;
     endcase
     2'b11:
     case (index)
       0: return 1403;
       1: return 20150;
-      2: return 4240;
+      2: return 4248;
       3: return 987;
       4: return 8;
       5: return 10857;
-      6: return 68;
-      7: return 3923;
+      6: return 69;
+      7: return 3685;
       default: return 0;
     endcase
     default: return 0;
