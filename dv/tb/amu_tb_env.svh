@@ -27,6 +27,11 @@ class amu_tb_env;
   bit                                   home_link_q;
   int unsigned                          max_cycles           = 3_000_000;
   int unsigned                          apb_watchdog         = 2000;
+  bit                                   apb_keep_on_reset;  // the master holds its transfer open
+  amu_req_flit_t                        stray_flit;  // sent once without a request credit
+  bit                                   stray_pending;
+  int unsigned                          stray_not_before;
+  int unsigned                          stray_cycle;
 
   // DUT INPUTS
   logic                                 i_fab_req_valid;
@@ -91,13 +96,14 @@ class amu_tb_env;
       rst_n = 1'b0;
       reset_cycle = cycle;
       model.on_unit_reset(cycle);
-      apb.abort();
+      if (!apb_keep_on_reset) apb.abort();
     end else if (release_request) begin
       release_request = 1'b0;
       rst_n = 1'b1;
       release_cycle = cycle;
       release_seen = 1'b1;
       pready_first_cycle = 0;
+      model.sync.on_reset_release(cycle);
     end
 
     drv.drive(cycle, !rst_n);
@@ -107,6 +113,18 @@ class amu_tb_env;
 
     i_fab_req_valid = drv.req_valid;
     i_fab_req_flit = drv.req_flit;
+    // A stray flit goes out only while the fabric holds no credit, so that
+    // it meets a full ingress FIFO.
+    if (stray_pending && rst_n && cycle >= stray_not_before && !drv.req_valid && drv.credits == 0)
+    begin
+      stray_pending = 1'b0;
+      stray_cycle = cycle;
+      i_fab_req_valid = 1'b1;
+      i_fab_req_flit = stray_flit;
+      model.on_stray_flit(stray_flit, cycle);
+      tb_trace(cycle, $sformatf("fab req without a credit, %s src %0d txn %0d", op_name(
+               stray_flit.opcode), stray_flit.src, stray_flit.txn));
+    end
     i_fab_rsp_credit = sink.credit;
     i_home_req_credit = home.rx_req.credit;
     i_home_wb_credit = home.rx_wb.credit;
@@ -174,9 +192,10 @@ class amu_tb_env;
     end
     if (checks_on && rst_n && o_apb_pready && pready_first_cycle == 0) pready_first_cycle = cycle;
 
-    // out of reset every APB transfer completes in its first access cycle
+    // Out of reset every APB transfer completes in its first access cycle,
+    // except a setup write, which the sync model checks.
     if (checks_on && rst_n && apb.current != null && apb.access && !o_apb_pready &&
-        cycle > release_cycle + 2)
+        cycle > release_cycle + 2 && !(cfg.sync_en && model.sync.is_setup_write(apb.current)))
       tb_fail($sformatf("APB wait state on 0x%03h in cycle %0d", apb.current.addr, cycle));
 
     if (checks_on) begin

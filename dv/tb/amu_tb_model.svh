@@ -130,6 +130,7 @@ class amu_ref_model;
   amu_line_rec lines[line_addr_t];
   amu_op outstanding[bit [15:0]];
   int unsigned reserved[bit [15:0]];  // keys of CREDIT_RETURN flits, until cycle
+  int unsigned stray[bit [15:0]];  // keys of flits sent without a credit, and their cycle
   int unsigned seq;
   int unsigned sent;
   int unsigned answered;
@@ -317,6 +318,13 @@ class amu_ref_model;
     drain_access = cycle;
   endfunction
 
+  // A flit sent without a credit into a full ingress FIFO is dropped and
+  // gets no response.
+  function void on_stray_flit(amu_req_flit_t flit, int unsigned cycle);
+    stray[{flit.src, flit.txn}] = cycle;
+    reserved[{flit.src, flit.txn}] = cycle + 400;
+  endfunction
+
   function void on_credit_return(amu_req_flit_t flit, int unsigned cycle);
     link_credit_returns++;
     reserved[{flit.src, flit.txn}] = cycle + 400;
@@ -327,6 +335,14 @@ class amu_ref_model;
     bit [15:0] key = {rsp.src, rsp.txn};
     amu_op op;
     if (!outstanding.exists(key)) begin
+      if (stray.exists(key))
+        tb_fail($sformatf(
+                "response in cycle %0d to src %0d txn %0d, a flit sent without a credit into a full ingress FIFO in cycle %0d",
+                cycle,
+                rsp.src,
+                rsp.txn,
+                stray[key]
+                ));
       if (reserved.exists(key))
         tb_fail($sformatf(
                 "response to a CREDIT_RETURN flit (src %0d txn %0d) in cycle %0d",

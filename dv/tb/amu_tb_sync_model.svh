@@ -54,7 +54,8 @@ class amu_bar_hyp;
 endclass
 
 typedef struct {
-  int unsigned access;
+  int unsigned access;  // first access cycle
+  int unsigned done;  // cycle PREADY was seen, 0 while held
   bit is_gen;
   bit enable;
   int unsigned participants;
@@ -110,7 +111,6 @@ class amu_sync_model;
   int unsigned wake_bound = 200;
   int unsigned drain_bound_extra = 1000;
   int unsigned hyp_max_seen;
-  int unsigned window_branches;
   int unsigned woken_count;
   int unsigned not_parked_count;
   int unsigned obliged_count;
@@ -378,19 +378,14 @@ class amu_sync_model;
     list.push_back(h);
   endfunction
 
-  // Each state the op may meet: setups 8 or more cycles before it are
-  // applied, and those closer may or may not be.
+  // The state the op meets: every setup write whose first access cycle is
+  // at or before the op's arrival is applied ahead of it.
   function void expand(amu_bar_rec bar, amu_bar_hyp h, int unsigned arrival,
                        ref amu_bar_hyp out[$]);
     amu_bar_hyp cur = h.copy();
-    while (cur.next < bar.setups.size() && arrival >= bar.setups[cur.next].access + 8)
+    while (cur.next < bar.setups.size() && arrival >= bar.setups[cur.next].access)
     apply_setup(cur, bar.setups[cur.next]);
-    out.push_back(cur.copy());
-    while (cur.next < bar.setups.size() && arrival + 8 > bar.setups[cur.next].access) begin
-      apply_setup(cur, bar.setups[cur.next]);
-      out.push_back(cur.copy());
-      window_branches++;
-    end
+    out.push_back(cur);
   endfunction
 
   // Applies the op to one state and records its answer.
@@ -432,7 +427,7 @@ class amu_sync_model;
       amu_bar_hyp next_hyps[$];
       bit park_then_setup = 1'b1;  // every order that parks it has a setup after it
       int unsigned park_wake = 0;
-      if (!op.have_rsp && !(w.is_wait && cycle >= op.arrival + 8)) break;
+      if (!op.have_rsp && !(w.is_wait && cycle >= op.arrival)) break;
       void'(bar.pending.pop_front());
       foreach (bar.hyps[i]) begin
         amu_bar_hyp options[$];
@@ -444,8 +439,8 @@ class amu_sync_model;
           apply_op(options[k], op, e);
           if (op.have_rsp && !rsp_matches(e, op.rsp.status, op.rsp.data)) continue;
           if (e.can_park && options[k].next < bar.setups.size()) begin
-            if (bar.setups[options[k].next].access > park_wake)
-              park_wake = bar.setups[options[k].next].access;
+            if (bar.setups[options[k].next].done > park_wake)
+              park_wake = bar.setups[options[k].next].done;
           end else if (e.can_park) park_then_setup = 1'b0;
           merge_exp(w, e);
           add_hyp(next_hyps, options[k]);
@@ -489,8 +484,8 @@ class amu_sync_model;
         // a wait that parks in some order is a waiter while it is unanswered
         bar.parked.push_back(w);
         foreach (bar.setups[s])
-        if (bar.setups[s].access >= op.arrival + 8)
-          oblige(w, bar.setups[s].access, setup_name(bar.setups[s]));
+        if (bar.setups[s].access > op.arrival && bar.setups[s].done != 0)
+          oblige(w, bar.setups[s].done, setup_name(bar.setups[s]));
         if (park_then_setup && park_wake != 0)
           oblige(w, park_wake, "the setup that follows it in every order in which it parks");
         if (drain_started)
@@ -545,8 +540,8 @@ class amu_sync_model;
     bit changed = 1'b0;
     foreach (bar.hyps[i]) begin
       amu_bar_hyp h = bar.hyps[i];
-      while (h.next < bar.setups.size() && cycle >= bar.setups[h.next].access + 7 &&
-             (bar.pending.size() == 0 || bar.pending[0].arrival >= bar.setups[h.next].access + 8))
+      while (h.next < bar.setups.size() && cycle + 1 >= bar.setups[h.next].access &&
+             (bar.pending.size() == 0 || bar.pending[0].arrival >= bar.setups[h.next].access))
       begin
         apply_setup(h, bar.setups[h.next]);
         changed = 1'b1;
@@ -587,29 +582,106 @@ class amu_sync_model;
   endfunction
 
   // APB WRITES SEEN AT THE PORT
+  // A setup write takes its place among the barrier ops in its first access
+  // cycle, so it is taken from the APB master while still held.
+  amu_apb_xfer setup_xfer;
+  int setup_barrier;
+  int unsigned setup_index;
+  amu_op setup_earlier[$];  // barrier ops taken in before the first access cycle
+  int unsigned ready_from;  // first cycle the unit may take an APB access after reset
+  int unsigned setup_writes;
+  int unsigned setup_held_cycles;
+  int unsigned setup_worst_hold;
+
+  function bit is_setup_write(amu_apb_xfer x);
+    return x.write && x.addr inside {REG_BAR_CONFIG, REG_BAR_GEN};
+  endfunction
+
+  function bit is_barrier_flit(amu_op op);
+    return op.flit.opcode inside {OP_BARRIER_ARRIVE, OP_WAIT_BARRIER};
+  endfunction
+
   function void poll_apb();
     if (apb == null) return;
     while (apb.finished.size() > 0) begin
       amu_apb_xfer x = apb.finished.pop_front();
+      if (x == setup_xfer) setup_done(x);
       if (!x.write || x.slverr) continue;
       if (x.addr == REG_CTRL && x.wdata[0] && !drain_started) start_drain(x.end_cycle);
-      if (!cfg.sync_en) continue;
-      case (x.addr)
-        REG_BAR_SELECT: select = x.wdata[5:0];
-        REG_BAR_CONFIG:
-        add_setup(select, '{x.end_cycle, 1'b0, x.wdata[0], int'(x.wdata[15:8]) + 1, 16'd0});
-        REG_BAR_GEN: add_setup(select, '{x.end_cycle, 1'b1, 1'b0, 0, x.wdata[15:0]});
-        default: ;
-      endcase
+      if (cfg.sync_en && x.addr == REG_BAR_SELECT) select = x.wdata[5:0];
     end
+    if (cfg.sync_en && apb.current != null && apb.current != setup_xfer &&
+        is_setup_write(apb.current) && cycle + 1 >= ready_from)
+      setup_begin(apb.current);
   endfunction
 
-  function void add_setup(int b, amu_bar_setup_t s);
-    amu_bar_rec bar = bars[b];
-    bar.setups.push_back(s);
-    foreach (bar.parked[i])
-    if (!bar.parked[i].op.have_rsp && bar.parked[i].op.arrival + 8 <= s.access)
-      oblige(bar.parked[i], s.access, setup_name(s));
+  function void setup_begin(amu_apb_xfer x);
+    int unsigned t = x.start_cycle + 1;
+    amu_bar_setup_t s;
+    if (t < ready_from) t = ready_from;
+    setup_xfer = x;
+    setup_barrier = int'(select);
+    setup_earlier.delete();
+    foreach (model.outstanding[k])
+    if (is_barrier_flit(model.outstanding[k]) && model.outstanding[k].arrival < t)
+      setup_earlier.push_back(model.outstanding[k]);
+    if (x.addr == REG_BAR_CONFIG) s = '{t, 0, 1'b0, x.wdata[0], int'(x.wdata[15:8]) + 1, 16'd0};
+    else s = '{t, 0, 1'b1, 1'b0, 0, x.wdata[15:0]};
+    if (setup_barrier < int'(cfg.barriers)) begin
+      setup_index = bars[setup_barrier].setups.size();
+      bars[setup_barrier].setups.push_back(s);
+    end
+    setup_writes++;
+  endfunction
+
+  // PREADY is low in the first access cycle t, and rises no earlier than
+  // t+2 and by the later of t+2 and the cycle before the response of the
+  // last earlier barrier op.
+  function void setup_done(amu_apb_xfer x);
+    int unsigned t = (x.start_cycle + 1 < ready_from) ? ready_from : x.start_cycle + 1;
+    bit later_answer = 1'b0;
+    setup_xfer = null;
+    if (x.slverr)
+      tb_fail($sformatf("PSLVERR on the setup write to 0x%03h in cycle %0d", x.addr, x.end_cycle));
+    if (x.end_cycle < t + 2)
+      tb_fail($sformatf(
+              "setup write to 0x%03h completed in cycle %0d, its first access cycle was %0d",
+              x.addr,
+              x.end_cycle,
+              t
+              ));
+    foreach (setup_earlier[i])
+    if (!setup_earlier[i].have_rsp || setup_earlier[i].rsp_cycle > x.end_cycle) later_answer = 1'b1;
+    if (x.end_cycle > t + 2 && !later_answer)
+      tb_fail($sformatf(
+              "setup write to 0x%03h from cycle %0d held until cycle %0d, after every one of its %0d earlier barrier ops was answered%s",
+              x.addr,
+              t,
+              x.end_cycle,
+              setup_earlier.size(),
+              setup_earlier.size() ? $sformatf(
+                  " (last %s)", last_answer(setup_earlier)) : ""
+              ));
+    setup_held_cycles += x.end_cycle - t;
+    if (x.end_cycle - t > setup_worst_hold) setup_worst_hold = x.end_cycle - t;
+    if (setup_barrier < int'(cfg.barriers)) begin
+      amu_bar_rec bar = bars[setup_barrier];
+      bar.setups[setup_index].done = x.end_cycle;
+      foreach (bar.parked[i])
+      if (!bar.parked[i].op.have_rsp && bar.parked[i].op.arrival < t)
+        oblige(bar.parked[i], x.end_cycle, setup_name(bar.setups[setup_index]));
+    end
+    setup_earlier.delete();
+  endfunction
+
+  function string last_answer(amu_op ops[$]);
+    amu_op last = ops[0];
+    foreach (ops[i]) if (ops[i].rsp_cycle > last.rsp_cycle) last = ops[i];
+    return $sformatf("%s answered in cycle %0d", last.describe(), last.rsp_cycle);
+  endfunction
+
+  function void on_reset_release(int unsigned release_cycle);
+    ready_from = release_cycle + 2;
   endfunction
 
   function void start_drain(int unsigned access);
@@ -708,6 +780,9 @@ class amu_sync_model;
     recent.delete();
     select = 0;
     drain_started = 1'b0;
+    setup_xfer = null;
+    setup_earlier.delete();
+    ready_from = 32'hFFFF_FFFF;
     if (apb != null) apb.finished.delete();
   endfunction
 

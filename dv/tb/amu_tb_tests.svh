@@ -395,6 +395,8 @@ class amu_tb_tests;
       "idle_gate_races": test_idle_gate_races();
       "power_random": test_power_random();
       "gated_credits": test_gated_credits();
+      "idle_gate_races_parked": test_idle_gate_races_parked();
+      "drain_parked_gated": test_drain_parked_gated();
       "snoop_not_held": test_snoop_not_held();
       "snoop_between_grant_and_first_op": test_snoop_between_grant_and_first_op();
       "snoop_races_hit": test_snoop_races_hit();
@@ -420,6 +422,13 @@ class amu_tb_tests;
       "sync_random": test_sync_random();
       "sync_reset": test_sync_reset();
       "sync_absent": test_sync_absent();
+      "barrier_setup_held": test_barrier_setup_held();
+      "barrier_setup_dropped": test_barrier_setup_dropped();
+      "barrier_setup_error": test_barrier_setup_error();
+      "barrier_setup_absent": test_barrier_setup_absent();
+      "barrier_setup_drain": test_barrier_setup_drain();
+      "barrier_setup_reset": test_barrier_setup_reset();
+      "barrier_setup_apb_wait": test_barrier_setup_apb_wait();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask

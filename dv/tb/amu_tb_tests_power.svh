@@ -17,6 +17,7 @@ bit measuring;
 real enabled_flop_cycles;
 real all_flop_cycles;
 int unsigned measured_cycles;
+int unsigned enable_on_cycles[64];  // per enable, while measuring
 
 // irq_o per cycle, kept by the register tests
 bit irq_recording;
@@ -51,7 +52,10 @@ function void on_unit_en(int unsigned cycle, logic [63:0] value);
     for (int i = 0; i < FLOP_ENABLES; i++) begin
       real n = real'(flops_of_enable(cfg.fp_en, cfg.sync_en, i));
       all += n;
-      if (unit_en[i]) on += n;
+      if (unit_en[i]) begin
+        on += n;
+        enable_on_cycles[i]++;
+      end
     end
     enabled_flop_cycles += on;
     all_flop_cycles += all;
@@ -124,6 +128,7 @@ task automatic measure_idle(int unsigned cycles, output real percent);
   enabled_flop_cycles = 0.0;
   all_flop_cycles = 0.0;
   measured_cycles = 0;
+  foreach (enable_on_cycles[i]) enable_on_cycles[i] = 0;
   measuring = 1'b1;
   wait_cycles(cycles);
   measuring = 1'b0;
@@ -184,6 +189,10 @@ task automatic test_idle_power();
   if (percent_again >= 5.0)
     tb_fail($sformatf(
             "%0.3f %% of flop-cycles enabled after gating was turned back on", percent_again));
+
+  // again with lines held and waits parked on every key
+  if (cfg.sync_en) measure_idle_parked();
+  else $display("INFO no measurement with parked waits: the sync engine is not built");
   finish();
 endtask
 
@@ -1430,5 +1439,450 @@ task automatic test_drain_reset_first_cycle();
   reg_write(REG_ERR_STATUS, 32'h7F);
   t.ops = 800;
   traffic(t);
+  finish();
+endtask
+
+// PARKED WAITS AND THE GATES
+// Parked waits, their keys and held lines are not work, so every gate
+// closes while waits are parked, and each wake arrives as traffic.
+
+// Parks per_key waits on each word and each barrier. The words are 8-byte
+// words of held lines, and the barriers are enabled.
+task automatic park_on_keys(addr_t words[$], int barriers[$], int unsigned per_key,
+                            ref amu_op ws[$]);
+  for (int k = 0; k < per_key; k++) begin
+    foreach (words[i]) begin
+      amu_size_e size = chance(50) ? SIZE_8B : SIZE_4B;
+      amu_op op = park_word(words[i] + ((size == SIZE_4B && chance(50)) ? 4 : 0), size);
+      ws.push_back(op);
+      send(op);
+    end
+    foreach (barriers[i]) begin
+      amu_op op = wait_bar(barriers[i], bar_generation(barriers[i]));
+      ws.push_back(op);
+      send(op);
+    end
+  end
+endtask
+
+task automatic need_parked(amu_op ws[$], string what);
+  int unsigned answered = 0;
+  amu_op first;
+  foreach (ws[i]) begin
+    if (!ws[i].have_rsp) continue;
+    if (first == null) first = ws[i];
+    answered++;
+  end
+  if (answered != 0)
+    tb_fail($sformatf(
+            "%s: %0d of %0d waits already answered, first %s with %s in cycle %0d",
+            what,
+            answered,
+            ws.size(),
+            first.describe(),
+            status_name(
+                first.rsp.status
+            ),
+            first.rsp_cycle
+            ));
+endtask
+
+task automatic expect_woken(amu_op ws[$], string what);
+  foreach (ws[i]) expect_answer(ws[i], ST_WOKEN, wake_within(ws.size()), what);
+endtask
+
+function void show_enables(string what);
+  for (int i = 0; i < FLOP_ENABLES; i++)
+  if (enable_on_cycles[i] != 0)
+    $display("INFO %s: enable %0d (%0d flops) on in %0d of %0d cycles", what, i, flops_of_enable(
+             cfg.fp_en, cfg.sync_en, i), enable_on_cycles[i], measured_cycles);
+endfunction
+
+// IDLE POWER WITH WAITS PARKED
+// Every key in use and the park quota full, half on words of held lines
+// and half on barriers, with more lines held than the keys need.
+task automatic measure_idle_parked();
+  amu_op ws[$];
+  addr_t words[$];
+  int barriers[$];
+  line_addr_t block;
+  int unsigned keys;
+  int unsigned per_key;
+  int unsigned last_traffic;
+  real percent;
+  keys = env.model.sync.key_limit();
+  per_key = env.model.sync.park_quota() / keys;
+
+  // lines held, dirty and clean
+  block = fresh_block(48);
+  for (int i = 0; i < 48; i++) send(random_op(block + i, 50));
+  wait_quiet();
+  wait_home_idle();
+
+  // half the keys on two words of each keyed line, half on barriers
+  for (int i = 0; i < keys / 2; i++) words.push_back(addr_of(block + i / 2, 8 * (3 * (i % 2) + 1)));
+  for (int i = 0; i < keys - keys / 2; i++) begin
+    int b = 40 + i;
+    bar_setup(b, 1'b1, i[0] ? 2 : 1);
+    bar_set_gen(b, 16'($urandom()));
+    barriers.push_back(b);
+  end
+  wait_cycles(10);
+  park_on_keys(words, barriers, per_key, ws);
+  wait_cycles(100);
+  need_parked(ws, "waits that should park before the measurement");
+  $display("INFO %0d waits parked on %0d word keys and %0d barrier keys, 48 lines held",
+           ws.size(), words.size(), barriers.size());
+
+  last_traffic = env.sink.last_rsp_cycle;
+  if (env.drv.last_send_cycle > last_traffic) last_traffic = env.drv.last_send_cycle;
+  while (env.cycle < last_traffic + 64) @(env.tick);
+  $display("INFO measurement starts in cycle %0d, %0d cycles after the last request or response",
+           env.cycle, env.cycle - last_traffic);
+  measure_idle(10000, percent);
+  need_parked(ws, "waits parked through the measurement");
+  show_enables("parked waits");
+  $display("INFO enabled flop-cycles %0.0f of %0.0f over %0d cycles with %0d waits parked",
+           enabled_flop_cycles, all_flop_cycles, measured_cycles, ws.size());
+  tb_measure("idle_parked_enabled_flop_cycles_percent", $sformatf("%0.3f", percent));
+  if (percent >= 5.0)
+    tb_fail($sformatf(
+            "%0.3f %% of flop-cycles enabled with %0d waits parked and no traffic, target under 5 %%",
+            percent,
+            ws.size()
+            ));
+
+  // the first wake is a hit from idle, then every key is woken
+  begin
+    amu_op first = mk(OP_ADD, SIZE_8B, words[0], 64'd1);
+    send(first);
+    wait_response(first);
+    if (first.rsp_cycle - first.arrival > 6)
+      tb_fail($sformatf(
+              "write to a keyed word from idle answered after %0d cycles", first.rsp_cycle - first.arrival
+              ));
+  end
+  for (int i = 1; i < words.size(); i++) send(mk(OP_ADD, SIZE_8B, words[i], 64'd1));
+  foreach (barriers[i]) begin
+    case (i % 4)
+      0: send(arrive(barriers[i]));
+      1: bar_setup(barriers[i], 1'b1, 2);
+      2: send(arrive(barriers[i]));
+      default: bar_set_gen(barriers[i], bar_generation(barriers[i]) + 16'd1);
+    endcase
+  end
+  expect_woken(ws, "wait parked through the idle measurement");
+  sync_summary();
+endtask
+
+// RACES OF A WAKE WITH THE GATES CLOSING
+// With waits parked, a trigger from idle opens some gates, which close a
+// fixed number of cycles later. Each closing is then met, at every offset
+// from -3 to +3, by an event that wakes a key: a write to its word, a snoop
+// of its line, a completion of its barrier or a BAR_CONFIG write.
+typedef enum int {
+  WAKE_WRITE,
+  WAKE_SNOOP,
+  WAKE_COMPLETION,
+  WAKE_CONFIG
+} wake_race_e;
+
+localparam int RACE_BAR_COMPLETE = 60;  // two participants, one arrival ahead
+localparam int RACE_BAR_CONFIG = 61;
+localparam int RACE_BAR_TRIGGER = 62;
+localparam int RACE_BAR_QUIET = 63;  // background waiters only
+
+function string wake_race_name(int kind);
+  case (kind)
+    WAKE_WRITE: return "write to a keyed word";
+    WAKE_SNOOP: return "snoop of a keyed line";
+    WAKE_COMPLETION: return "barrier completion";
+    default: return "BAR_CONFIG write";
+  endcase
+endfunction
+
+// An APB transfer whose first access cycle is the given cycle. A setup
+// write may hold PREADY low past it.
+task automatic apb_from(int unsigned access, bit write, bit [11:0] addr, bit [31:0] wdata,
+                        output amu_apb_xfer x);
+  if (env.cycle + 1 > access)
+    tb_fail($sformatf("APB access planned for cycle %0d too late", access));
+  while (env.cycle + 1 < access) @(env.tick);
+  x = env.apb.push(write, addr, wdata);
+  while (!x.done) @(env.tick);
+  if (x.start_cycle + 1 != access)
+    tb_fail($sformatf("APB access began in cycle %0d, planned %0d", x.start_cycle + 1, access));
+endtask
+
+task automatic fire_parked_trigger(int trigger, line_addr_t trigger_line, int unsigned t0,
+                                   output amu_op op);
+  if (trigger == 0) op = mk(OP_ADD, SIZE_8B, addr_of(trigger_line, 8 * $urandom_range(7)), 64'd1);
+  else op = arrive(RACE_BAR_TRIGGER);
+  send(op, t0);
+endtask
+
+task automatic parked_race_trial(int trigger, line_addr_t trigger_line, line_addr_t keyed_line,
+                                 wake_race_e kind, int unsigned delay, int offset,
+                                 output bit placed, output bit raced);
+  amu_op waiters[$];
+  amu_op trigger_op;
+  amu_op race_op;
+  line_addr_t snooped;
+  int unsigned t0;
+  int unsigned at;
+  amu_apb_xfer x;
+  placed = 1'b0;
+
+  // three waiters on the key that the race wakes
+  case (kind)
+    WAKE_WRITE: begin
+      waiters.push_back(park_word(addr_of(keyed_line, 16), SIZE_8B));
+      waiters.push_back(park_word(addr_of(keyed_line, 16), SIZE_4B));
+      waiters.push_back(park_word(addr_of(keyed_line, 20), SIZE_4B));
+    end
+    WAKE_SNOOP: begin
+      held_dirty_line(snooped);
+      waiters.push_back(park_word(addr_of(snooped, 8), SIZE_8B));
+      waiters.push_back(park_word(addr_of(snooped, 12), SIZE_4B));
+      waiters.push_back(park_word(addr_of(snooped, 40), SIZE_8B));
+    end
+    WAKE_COMPLETION: begin
+      amu_op first = arrive(RACE_BAR_COMPLETE);
+      send(first);
+      wait_response(first);
+      for (int i = 0; i < 3; i++)
+      waiters.push_back(wait_bar(RACE_BAR_COMPLETE, bar_generation(RACE_BAR_COMPLETE)));
+    end
+    default: begin
+      reg_write(REG_BAR_SELECT, RACE_BAR_CONFIG);
+      for (int i = 0; i < 3; i++)
+      waiters.push_back(wait_bar(RACE_BAR_CONFIG, bar_generation(RACE_BAR_CONFIG)));
+    end
+  endcase
+  foreach (waiters[i]) send(waiters[i]);
+  wait_cycles(20);
+  wait_gates_closed();
+  wait_cycles(4);
+
+  t0 = env.cycle + 3;
+  en_log.delete();
+  en_recording = 1'b1;
+  fire_parked_trigger(trigger, trigger_line, t0, trigger_op);
+  at = t0 + delay + offset;
+  case (kind)
+    WAKE_WRITE: begin
+      race_op = mk(OP_ADD, SIZE_8B, addr_of(keyed_line, 16), 64'd1);
+      send(race_op, at);
+    end
+    WAKE_SNOOP: env.home.snoop_at(snooped, at, SNP_HELD);
+    WAKE_COMPLETION: begin
+      race_op = arrive(RACE_BAR_COMPLETE);
+      send(race_op, at);
+    end
+    default: apb_from(at, 1'b1, REG_BAR_CONFIG, 32'h0000_0001, x);
+  endcase
+  foreach (waiters[i]) expect_answer(waiters[i], ST_WOKEN, wake_within(3), $sformatf(
+                                     "waiter on a key woken by a %s %0d cycles from a gate closing",
+                                     wake_race_name(kind),
+                                     offset
+                                     ));
+  raced = parked_through(waiters, at);
+  wait_response(trigger_op);
+  if (race_op != null) begin
+    wait_response(race_op);
+    if (race_op.arrival != at)
+      tb_fail($sformatf("%s sent in cycle %0d, planned %0d", wake_race_name(kind), race_op.arrival,
+                        at));
+  end
+  if (kind == WAKE_SNOOP) begin
+    wait_answer(snooped, at);
+    if (env.home.snp_sent_cycle[snooped] != at)
+      tb_fail($sformatf("snoop sent in cycle %0d, planned %0d", env.home.snp_sent_cycle[snooped], at
+              ));
+  end
+  wait_cycles(8);
+  en_recording = 1'b0;
+  if (trigger == 0 && trigger_op.rsp_cycle - trigger_op.arrival > 6)
+    tb_fail($sformatf(
+            "%s from idle with waits parked answered after %0d cycles",
+            trigger_op.describe(),
+            trigger_op.rsp_cycle - trigger_op.arrival
+            ));
+  placed = closed_at(t0 + delay);
+endtask
+
+task automatic test_idle_gate_races_parked();
+  amu_op background[$];
+  addr_t words[$];
+  int barriers[$];
+  line_addr_t trigger_line;
+  line_addr_t keyed_line;
+  line_addr_t quiet_line;
+  int unsigned placed_at_zero[4];
+  int unsigned raced[4];
+  int unsigned trials = 0;
+  int unsigned spurious = 0;
+  need_sync();
+  start();
+  need_probe();
+  need_snoop_credits();
+
+  // held lines and barriers
+  trigger_line = fresh_line();
+  keyed_line = fresh_line();
+  quiet_line = fresh_line();
+  send(mk(OP_OR, SIZE_8B, addr_of(trigger_line, 0), 64'd0));
+  send(mk(OP_OR, SIZE_8B, addr_of(keyed_line, 0), 64'd0));
+  send(mk(OP_ADD, SIZE_8B, addr_of(quiet_line, 0), 64'd3));
+  wait_quiet();
+  wait_held(trigger_line);
+  wait_held(keyed_line);
+  bar_setup(RACE_BAR_COMPLETE, 1'b1, 2);
+  bar_setup(RACE_BAR_CONFIG, 1'b1, 1);
+  bar_setup(RACE_BAR_TRIGGER, 1'b1, 256);
+  bar_setup(RACE_BAR_QUIET, 1'b1, 1);
+
+  // waiters that stay parked through every trial
+  for (int w = 0; w < 4; w++) words.push_back(addr_of(quiet_line, 8 * w));
+  barriers.push_back(RACE_BAR_QUIET);
+  park_on_keys(words, barriers, 2, background);
+  wait_cycles(60);
+  need_parked(background, "background waits before the races");
+
+  for (int trigger = 0; trigger < 2; trigger++) begin
+    int unsigned delays[$];
+    int unsigned t0;
+    amu_op op;
+    string what = trigger ? "an arrival at another barrier" : "a hit on an unkeyed line";
+
+    // closing cycles after the trigger alone
+    wait_gates_closed();
+    wait_cycles(4);
+    en_log.delete();
+    en_recording = 1'b1;
+    t0 = env.cycle + 3;
+    fire_parked_trigger(trigger, trigger_line, t0, op);
+    wait_response(op);
+    wait_cycles(150);
+    en_recording = 1'b0;
+    closings(t0, t0 + 150, delays);
+    if (delays.size() == 0)
+      tb_fail($sformatf("no gate closed within 150 cycles of %s with waits parked", what));
+    delays = delays.unique();
+    delays.sort();
+    if (delays[0] < 32)
+      tb_fail($sformatf(
+              "a gate closed %0d cycles after %s, before 32 quiet cycles", delays[0], what));
+    foreach (delays[i])
+    $display("INFO with waits parked a gate closes %0d cycles after %s", delays[i], what);
+
+    foreach (delays[d]) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        for (int offset = -3; offset <= 3; offset++) begin
+          bit placed;
+          bit was_parked;
+          parked_race_trial(trigger, trigger_line, keyed_line, wake_race_e'(kind), delays[d],
+                            offset, placed, was_parked);
+          trials++;
+          if (was_parked) raced[kind]++;
+          if (offset == 0 && placed && was_parked) placed_at_zero[kind]++;
+        end
+      end
+    end
+  end
+
+  // the background waiters are woken only now
+  foreach (background[i]) if (background[i].have_rsp) spurious++;
+  $display(
+      "INFO %0d race trials; waiters still parked at the race: write %0d, snoop %0d, completion %0d, BAR_CONFIG %0d; closings met at offset 0: %0d, %0d, %0d, %0d; %0d of %0d background waits woken early",
+      trials, raced[0], raced[1], raced[2], raced[3], placed_at_zero[0], placed_at_zero[1],
+      placed_at_zero[2], placed_at_zero[3], spurious, background.size());
+  foreach (words[w]) send(mk(OP_XOR, SIZE_8B, words[w], 64'h100));
+  send(arrive(RACE_BAR_QUIET));
+  foreach (background[i])
+    if (!background[i].have_rsp || background[i].rsp.status == ST_WOKEN)
+      expect_answer(background[i], ST_WOKEN, wake_within(background.size()), "background waiter");
+    else
+      tb_fail($sformatf(
+              "background waiter %s answered %s",
+              background[i].describe(),
+              status_name(
+                  background[i].rsp.status
+              )
+              ));
+  foreach (placed_at_zero[k])
+    if (placed_at_zero[k] == 0)
+      tb_fail($sformatf(
+              "no %s met a gate closing in its own cycle with its waiters parked", wake_race_name(k)
+              ));
+  sync_summary();
+  snoop_summary();
+  finish();
+endtask
+
+// DRAIN WITH WAITS PARKED AND EVERY GATE CLOSED
+task automatic test_drain_parked_gated();
+  amu_op ws[$];
+  amu_op late[$];
+  addr_t words[$];
+  int barriers[$];
+  line_addr_t block;
+  int unsigned keys;
+  int unsigned per_key;
+  int unsigned access;
+  int unsigned done_cycle;
+  bit held[line_addr_t];
+  need_sync();
+  start();
+  need_probe();
+  keys = (env.model.sync.key_limit() < 16) ? env.model.sync.key_limit() : 16;
+  per_key = env.model.sync.park_quota() / keys;
+  if (per_key > 3) per_key = 3;
+  block = fresh_block(keys);
+  for (int i = 0; i < keys; i++)
+  send(i[0] ? mk(OP_ADD, SIZE_8B, addr_of(block + i, 8 * (i % 8)), 64'd1) :
+                mk(OP_OR, SIZE_8B, addr_of(block + i, 0), 64'd0));
+  wait_quiet();
+  wait_home_idle();
+  for (int i = 0; i < keys / 2; i++) words.push_back(addr_of(block + i, 8 * (i % 8)));
+  for (int b = 30; b < 30 + keys / 2; b++) begin
+    bar_setup(b, 1'b1, urange(1, 4));
+    barriers.push_back(b);
+  end
+  park_on_keys(words, barriers, per_key, ws);
+  wait_cycles(60);
+  need_parked(ws, "waits that should park");
+  wait_gates_closed();
+  wait_cycles(20);
+  if (unit_en != 0) tb_fail($sformatf("unit_en_o 0x%0h with waits parked and no traffic", unit_en));
+  need_parked(ws, "waits parked with every gate closed");
+
+  drain_start(access);
+  for (int i = 0; i < 4; i++) begin
+    amu_op op = i[0] ? wait_bar(barriers[i], bar_generation(barriers[i])) :
+        park_word(words[i], SIZE_8B);
+    late.push_back(op);
+    send(op, access + 8 + 5 * i);
+  end
+  expect_woken(ws, "wait parked with every gate closed at the drain start");
+  foreach (late[i]) begin
+    wait_response(late[i], 2000);
+    if (late[i].rsp.status != ST_NOT_PARKED)
+      tb_fail($sformatf(
+              "%s, %0d cycles after the drain start, answered %s, expected NOT_PARKED",
+              late[i].describe(),
+              late[i].arrival - access,
+              status_name(
+                  late[i].rsp.status
+              )
+              ));
+  end
+  drain_wait_done("waits parked with every gate closed", done_cycle);
+  env.model.final_check(held);
+  $display("INFO %0d waits woken by the drain, done %0d cycles after its start", ws.size(),
+           done_cycle - access);
+  reset_after_drain(null);
+  bar_check(barriers[0], "barrier after the reset that ends the drain");
+  sync_summary();
   finish();
 endtask

@@ -214,9 +214,9 @@
       arrivals += s.bars[b].arrivals;
     end
     $display(
-        "INFO sync: %0d arrivals, %0d completions, %0d WOKEN, %0d NOT_PARKED, %0d wake obligations, worst wake %0d cycles, up to %0d barrier states, %0d window branches, %0d waits seen parked",
+        "INFO sync: %0d arrivals, %0d completions, %0d WOKEN, %0d NOT_PARKED, %0d wake obligations, worst wake %0d cycles, up to %0d barrier states, %0d setup writes held %0d cycles in all (worst %0d), %0d waits seen parked",
         arrivals, completions, s.woken_count, s.not_parked_count, s.obliged_count, s.worst_wake,
-        s.hyp_max_seen, s.window_branches, sync_parks_seen);
+        s.hyp_max_seen, s.setup_writes, s.setup_held_cycles, s.setup_worst_hold, sync_parks_seen);
   endfunction
 
   // BARRIER BASICS
@@ -434,9 +434,9 @@
   endtask
 
   // SETUP RACING ARRIVALS
-  // The APB access cycle is planned, and an arrival and a wait are placed
-  // at each offset from it. The model accepts either order only within 8
-  // cycles of the access.
+  // The first APB access cycle is planned, and an arrival and a wait are
+  // placed at each offset from it. The order is exact: an op taken in before
+  // that cycle is applied ahead of the write.
   task automatic test_barrier_setup_race();
     string seen_config = "";
     string seen_gen = "";
@@ -468,10 +468,10 @@
         else x = env.apb.push(1'b1, REG_BAR_GEN, 32'(generation + 16'h0100));
         while (!x.done) @(env.tick);
         wait_quiet();
-        if (x.end_cycle != target || first.arrival != target + offset)
+        if (x.start_cycle + 1 != target || first.arrival != target + offset)
           tb_fail($sformatf(
                   "stimulus slipped: APB access in cycle %0d for %0d, arrival in %0d for %0d",
-                  x.end_cycle,
+                  x.start_cycle + 1,
                   target,
                   first.arrival,
                   target + offset
@@ -518,10 +518,10 @@
       wait_cycles(target - 1 - env.cycle);
       x = env.apb.push(1'b1, REG_BAR_GEN, 32'(bar_generation(45)));
       while (!x.done) @(env.tick);
-      if (x.end_cycle != target || first.arrival != target - lead)
+      if (x.start_cycle + 1 != target || first.arrival != target - lead)
         tb_fail($sformatf(
                 "stimulus slipped: APB access in cycle %0d for %0d, arrival in %0d for %0d",
-                x.end_cycle,
+                x.start_cycle + 1,
                 target,
                 first.arrival,
                 target - lead
@@ -1147,11 +1147,15 @@
     line = fresh_line();
     reg_expect(REG_FEATURE, 32'h2, 32'h0, "FEATURE.SYNC without the sync engine");
 
-    // the barrier registers read 0 and ignore writes, without PSLVERR
+    // Setup writes answer PSLVERR at once, the other barrier registers
+    // ignore writes, and all four read 0 without PSLVERR.
     foreach (bar_regs[i]) begin
       bit [11:0] addr = bar_regs[i];
+      bit setup = addr inside {REG_BAR_CONFIG, REG_BAR_GEN};
       apb_write(addr, 32'hFFFF_FFFF, err);
-      if (err) tb_fail($sformatf("PSLVERR on write of barrier register 0x%03h", addr));
+      if (err != setup)
+        tb_fail($sformatf("PSLVERR %0d on write of barrier register 0x%03h, expected %0d", err, addr,
+                          setup));
       apb_read(addr, data, err);
       if (err || data != 0)
         tb_fail($sformatf("barrier register 0x%03h: PSLVERR %0d data 0x%08h", addr, err, data));
@@ -1200,5 +1204,479 @@
     wait_quiet();
     foreach (bar_regs[i])
       reg_expect(bar_regs[i], '1, 32'h0, "barrier register after sync ops without the sync engine");
+    finish();
+  endtask
+
+  // HELD SETUP WRITES
+  // A setup write holds PREADY low until every barrier op taken in before
+  // its first access cycle has passed, and the sync model checks its order
+  // and its completion cycle.
+
+  // Fills the request table with ops to lines whose fetch the home answers
+  // late, spread by spread cycles per line, so later requests wait in the
+  // ingress FIFO.
+  task automatic fill_table(int unsigned latency, int unsigned spread);
+    line_addr_t slow = fresh_block(cfg.entries);
+    for (int i = 0; i < cfg.entries; i++) begin
+      env.home.line_latency[slow+i] = latency + spread * i;
+      send(random_op(slow + i, 60));
+    end
+    while (env.drv.queue.size() != 0) @(env.tick);
+  endtask
+
+  // The table is full and the fabric has held no request credit for 10
+  // cycles, so the ingress FIFO is full.
+  task automatic need_ingress_full(string what, int unsigned timeout = 200);
+    int unsigned start = env.cycle;
+    int unsigned without = 0;
+    while (without < 10) begin
+      @(env.tick);
+      without = (env.drv.credits == 0) ? without + 1 : 0;
+      if (env.cycle > start + timeout)
+        tb_fail($sformatf(
+                "%s: the fabric still holds %0d request credits, %0d requests queued",
+                what,
+                env.drv.credits,
+                env.drv.queue.size()
+                ));
+    end
+    if (env.model.outstanding.size() < cfg.entries + REQ_CREDITS)
+      tb_fail($sformatf(
+              "%s: %0d requests outstanding and %0d credits with the fabric, the ingress FIFO is not full",
+              what,
+              env.model.outstanding.size(),
+              env.drv.credits
+              ));
+  endtask
+
+  // Queues an APB transfer whose first access cycle is the given cycle and
+  // returns at once.
+  task automatic apb_plan(int unsigned access, bit write, bit [11:0] addr, bit [31:0] wdata,
+                          output amu_apb_xfer x);
+    if (env.cycle + 1 > access || env.apb.current != null || env.apb.queue.size() != 0)
+      tb_fail($sformatf("APB access planned for cycle %0d cannot start then", access));
+    while (env.cycle + 1 < access) @(env.tick);
+    x = env.apb.push(write, addr, wdata);
+  endtask
+
+  task automatic wait_xfer(amu_apb_xfer x);
+    while (!x.done) @(env.tick);
+  endtask
+
+  function bit [31:0] random_config(bit enable, int unsigned participants);
+    return {16'($urandom()), 8'(participants - 1), 7'($urandom()), enable};
+  endfunction
+
+  function int unsigned held_for(amu_apb_xfer x);
+    return x.end_cycle - x.start_cycle - 1;
+  endfunction
+
+  // BACK-TO-BACK SETUPS BEHIND A FULL TABLE
+  task automatic test_barrier_setup_held();
+    int unsigned rounds = knob("ROUNDS", 6);
+    int unsigned setups = 0;
+    int unsigned held = 0;
+    int unsigned checked_before;
+    need_sync();
+    start();
+    env.sink.resize(16);
+    for (int round = 0; round < rounds; round++) begin
+      amu_apb_xfer xs[$];
+      bit stop = 1'b0;
+      bit stopped = 1'b0;
+      if (round % 3 == 2) env.sink.set_backpressure(50, 20, 20, 120);
+      bar_setup(2, 1'b1, urange(2, 5));
+      bar_setup(3, 1'b1, urange(1, 4));
+      wait_cycles(10);
+      checked_before = env.model.answered;
+
+      // The table is full, its lines come back two cycles apart, and
+      // arrivals and waits of both barriers stream in behind it.
+      fill_table(250, 2);
+      fork
+        begin
+          while (!stop) begin
+            int b = chance(70) ? 2 : 3;
+            wait_queue_below(4);
+            if (chance(85)) send(arrive(b));
+            else send(wait_bar(b, bar_generation(b)));
+          end
+          stopped = 1'b1;
+        end
+      join_none
+      need_ingress_full($sformatf("round %0d", round));
+
+      // groups of setups back to back on one barrier
+      for (int group = 0; group < 4; group++) begin
+        int b = group[0] ? 3 : 2;
+        xs.push_back(env.apb.push(1'b1, REG_BAR_SELECT, b));
+        for (int k = 0; k < 3 + group; k++) begin
+          if (chance(40)) xs.push_back(env.apb.push(1'b1, REG_BAR_GEN, chance(30) ? 16'hFFFF : $urandom()));
+          else xs.push_back(env.apb.push(1'b1, REG_BAR_CONFIG, random_config(chance(92), urange(1, 6))));
+        end
+      end
+      foreach (xs[i]) begin
+        wait_xfer(xs[i]);
+        if (xs[i].slverr) tb_fail($sformatf("PSLVERR on write of 0x%03h", xs[i].addr));
+        if (xs[i].addr == REG_BAR_SELECT) continue;
+        setups++;
+        if (held_for(xs[i]) > 2) held++;
+      end
+      $display("INFO round %0d: first setup held %0d cycles, last %0d, %0d barrier ops answered",
+               round, held_for(xs[1]), held_for(xs[$]), env.model.answered - checked_before);
+      stop = 1'b1;
+      while (!stopped) @(env.tick);
+      wait_quiet();
+      env.sink.set_backpressure(100, 0, 0, 0);
+      bar_check(2, $sformatf("barrier 2 after round %0d", round));
+      bar_check(3, $sformatf("barrier 3 after round %0d", round));
+    end
+    $display("INFO %0d setup writes, %0d of them held past their least completion cycle", setups, held);
+    if (held < setups / 2)
+      tb_fail($sformatf("only %0d of %0d setup writes were held behind earlier barrier ops", held, setups));
+    sync_summary();
+    finish();
+  endtask
+
+  // A FLIT DROPPED AT A FULL INGRESS FIFO
+  // A barrier arrival sent without a credit while the FIFO is full is
+  // dropped. It is not one of the earlier ops of a setup write, so the write
+  // completes once the ops really taken in have passed.
+  task automatic test_barrier_setup_dropped();
+    need_sync();
+    start();
+    protocol_errors_sent = 1'b1;
+    env.sink.resize(16);
+    for (int variant = 0; variant < 3; variant++) begin
+      amu_op behind[$];
+      amu_op after[$];
+      amu_op stray = arrive(5, 255);
+      amu_apb_xfer x;
+      int unsigned t;
+      bar_setup(5, 1'b1, 3);
+      reg_write(REG_ERR_STATUS, 32'h7F);
+      wait_cycles(10);
+      fill_table(300, 0);
+      for (int i = 0; i < REQ_CREDITS; i++) begin
+        amu_op op = i[0] ? arrive(5) : random_op(fresh_line(), 60);
+        behind.push_back(op);
+        send(op);
+      end
+      need_ingress_full($sformatf("variant %0d", variant));
+      stray.flit.txn = txn_t'(8'hA0 + variant);
+      if (env.model.key_busy({stray.flit.src, stray.flit.txn}, env.cycle))
+        tb_fail("the key of the dropped flit is in use");
+
+      // the dropped flit before the setup, in its first access cycle, or while it is held
+      t = env.cycle + 6;
+      env.stray_flit = stray.flit;
+      env.stray_not_before = (variant == 0) ? t - 3 : (variant == 1) ? t : t + 20;
+      env.stray_pending = 1'b1;
+      reg_write(REG_BAR_SELECT, 5);
+      t = env.cycle + 4;
+      if (variant == 1) env.stray_not_before = t;
+      apb_plan(t, 1'b1, REG_BAR_CONFIG, random_config(1'b1, 4), x);
+      for (int i = 0; i < 6; i++) begin
+        amu_op op = arrive(5);
+        after.push_back(op);
+        send(op);
+      end
+      wait_xfer(x);
+      if (env.stray_pending) tb_fail("the flit without a credit was never sent");
+      $display("INFO variant %0d: flit without a credit in cycle %0d, setup write from cycle %0d held %0d cycles",
+               variant, env.stray_cycle, t, held_for(x));
+      if (held_for(x) < 100)
+        tb_fail($sformatf("setup write held only %0d cycles behind a full table", held_for(x)));
+      wait_quiet();
+      foreach (after[i])
+      if (after[i].arrival < x.start_cycle + 1)
+        tb_fail("an arrival meant to follow the setup write came before it");
+      wait_cycles(4);
+      reg_expect(REG_ERR_STATUS, '1, 32'h1 << ERR_BIT_PROTOCOL,
+                 "ERR_STATUS after a request flit dropped at a full ingress FIFO");
+      reg_expect(REG_ERR_CAPTURE, '1, 32'h0, "ERR_CAPTURE after a dropped request flit");
+      reg_write(REG_ERR_STATUS, 32'h7F);
+      if (env.drv.credits != REQ_CREDITS)
+        tb_fail($sformatf("fabric holds %0d request credits after a dropped flit, expected %0d",
+                          env.drv.credits, REQ_CREDITS));
+      bar_check(5, $sformatf("barrier 5 after the dropped flit of variant %0d", variant));
+    end
+    sync_summary();
+    finish();
+  endtask
+
+  // SETUP AFTER BARRIER OPS WITH ERRORS
+  // Barrier ops answered ERR_BARRIER at decode (an id out of range) or
+  // later (a disabled barrier) are earlier ops of a setup write, and the
+  // write completes once they are answered.
+  task automatic test_barrier_setup_error();
+    int unsigned prompt = 0;
+    need_sync();
+    start();
+    env.sink.resize(16);
+    bar_setup(6, 1'b1, 2);
+    bar_setup(21, 1'b0, 2);
+    reg_write(REG_ERR_IRQ_EN, 32'h0);
+
+    // one op with an error, then the setup write at each distance from it
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int distance = 1; distance <= 7; distance++) begin
+        amu_op bad;
+        amu_op late;
+        amu_apb_xfer x;
+        int unsigned t;
+        case (kind)
+          0: bad = arrive(64 + $urandom_range(200));
+          1: bad = mk(OP_BARRIER_ARRIVE, SIZE_8B, 48'hFFFF_FFFF_FFC6, rand64());
+          2: bad = wait_bar(cfg.barriers + $urandom_range(60), 16'd0);
+          default: bad = arrive(21);
+        endcase
+        reg_write(REG_BAR_SELECT, 6);
+        wait_quiet();
+        t = env.cycle + 8;
+        send(bad, t - distance);
+        late = arrive(6);
+        send(late, t + 1);
+        apb_plan(t, 1'b1, chance(50) ? REG_BAR_GEN : REG_BAR_CONFIG, chance(50) ? 32'h0000_0101 : 32'h0000_0042, x);
+        wait_xfer(x);
+        wait_quiet();
+        if (bad.arrival != t - distance) tb_fail("stimulus slipped: the op with an error was not sent on time");
+        if (bad.rsp.status != ST_ERR_BARRIER)
+          tb_fail($sformatf("%s answered %s, expected ERR_BARRIER", bad.describe(), status_name(bad.rsp.status)));
+        if (x.end_cycle < bad.rsp_cycle) prompt++;
+        bar_check(6, $sformatf("barrier 6 after a setup %0d cycles behind an op with an error", distance));
+        bar_setup(6, 1'b1, 2);
+      end
+    end
+
+    // ops with errors waiting in the ingress FIFO behind a full table
+    for (int round = 0; round < 2; round++) begin
+      amu_apb_xfer x;
+      fill_table(250, 1);
+      for (int i = 0; i < REQ_CREDITS; i++)
+      send((i == REQ_CREDITS - 1 || chance(50)) ? arrive(chance(50) ? 21 : 64 + i) : arrive(6));
+      need_ingress_full($sformatf("errors round %0d", round));
+      reg_write(REG_BAR_SELECT, 6);
+      x = env.apb.push(1'b1, round ? REG_BAR_GEN : REG_BAR_CONFIG, round ? 32'h0000_7777 : 32'h0000_0301);
+      wait_xfer(x);
+      $display("INFO setup write behind ops with errors in a full FIFO held %0d cycles", held_for(x));
+      wait_quiet();
+      bar_check(6, $sformatf("barrier 6 after errors round %0d", round));
+    end
+    reg_expect(REG_ERR_STATUS, 32'h1 << ERR_BIT_BARRIER, 32'h1 << ERR_BIT_BARRIER, "ERR_STATUS.BARRIER");
+    reg_write(REG_ERR_STATUS, 32'h7F);
+    $display("INFO %0d of 28 setup writes completed before the error answer of the op ahead of them", prompt);
+    sync_summary();
+    finish();
+  endtask
+
+  // SETUP WRITES WITHOUT THE ENGINE
+  // Each completes in its first access cycle with PSLVERR, also while
+  // barrier ops wait in a full ingress FIFO.
+  task automatic test_barrier_setup_absent();
+    bit [31:0] data;
+    bit err;
+    int unsigned count = 0;
+    if (cfg.sync_en) tb_fail("this test needs a build without the sync engine (SYNC_EN = 0)");
+    start();
+    reg_write(REG_ERR_IRQ_EN, 32'h0);
+    for (int round = 0; round < 3; round++) begin
+      amu_apb_xfer xs[$];
+      if (round == 1) begin
+        fill_table(250, 1);
+        for (int i = 0; i < REQ_CREDITS; i++)
+        send(chance(50) ? arrive($urandom_range(63)) : wait_bar($urandom_range(63), 16'd0));
+        need_ingress_full("barrier ops behind a full table");
+      end else if (round == 2) begin
+        for (int i = 0; i < 40; i++) send(chance(60) ? arrive($urandom_range(70)) : random_op(fresh_line(), 60));
+        wait_cycles(3);
+      end
+      for (int i = 0; i < 6; i++) begin
+        bit [11:0] addr = i[0] ? REG_BAR_GEN : REG_BAR_CONFIG;
+        if (i == 3) xs.push_back(env.apb.push(1'b1, REG_BAR_SELECT, $urandom_range(63)));
+        xs.push_back(env.apb.push(1'b1, addr, chance(50) ? 32'hFFFF_FFFF : $urandom()));
+      end
+      foreach (xs[i]) begin
+        wait_xfer(xs[i]);
+        if (xs[i].end_cycle != xs[i].start_cycle + 1)
+          tb_fail($sformatf("write of 0x%03h began in cycle %0d and completed in %0d, expected its first access cycle",
+                            xs[i].addr, xs[i].start_cycle + 1, xs[i].end_cycle));
+        if (xs[i].slverr != (xs[i].addr != REG_BAR_SELECT))
+          tb_fail($sformatf("write of 0x%03h answered PSLVERR %0d", xs[i].addr, xs[i].slverr));
+        count++;
+      end
+      reg_expect(REG_BAR_SELECT, '1, 32'h0, "BAR_SELECT without the sync engine");
+      reg_expect(REG_BAR_CONFIG, '1, 32'h0, "BAR_CONFIG after setup writes without the sync engine");
+      reg_expect(REG_BAR_GEN, '1, 32'h0, "BAR_GEN after setup writes without the sync engine");
+      reg_expect(REG_BAR_STATUS, '1, 32'h0, "BAR_STATUS after setup writes without the sync engine");
+      wait_quiet();
+    end
+    apb_write(REG_BAR_STATUS, 32'hFFFF_FFFF, err);
+    if (err) tb_fail("PSLVERR on a write of the read-only BAR_STATUS");
+    reg_write(REG_ERR_STATUS, 32'h7F);
+    $display("INFO %0d barrier register writes checked", count);
+    finish();
+  endtask
+
+  // DRAIN WITH A SETUP HELD
+  task automatic test_barrier_setup_drain();
+    need_sync();
+    start();
+    env.sink.resize(16);
+    for (int order = 0; order < 2; order++) begin
+      amu_apb_xfer setup;
+      amu_apb_xfer ctrl;
+      int unsigned access;
+      int unsigned done_cycle;
+      bit held[line_addr_t];
+      bar_setup(7, 1'b1, 3);
+      reg_write(REG_BAR_SELECT, 7);
+      wait_cycles(10);
+      fill_table(250, 1);
+      for (int i = 0; i < REQ_CREDITS; i++) send(i[0] ? arrive(7) : random_op(fresh_line(), 60));
+      need_ingress_full($sformatf("drain order %0d", order));
+      if (order == 0) begin
+        // the drain write waits behind the held setup write
+        setup = env.apb.push(1'b1, REG_BAR_CONFIG, random_config(1'b1, 2));
+        ctrl  = env.apb.push(1'b1, REG_CTRL, 32'h3);
+        wait_xfer(ctrl);
+        if (ctrl.start_cycle <= setup.end_cycle)
+          tb_fail($sformatf("drain write began in cycle %0d while the setup write was held until %0d",
+                            ctrl.start_cycle, setup.end_cycle));
+        if (ctrl.slverr) tb_fail("PSLVERR on the CTRL write that starts the drain");
+        access = ctrl.end_cycle;
+        env.model.on_drain_start(access);
+        env.drv.return_credits = 1'b1;
+      end else begin
+        // a setup write after the drain start, held by ops taken in before it
+        drain_start(access);
+        setup = env.apb.push(1'b1, REG_BAR_GEN, 32'h0000_4321);
+        wait_xfer(setup);
+      end
+      $display("INFO drain order %0d: setup write held %0d cycles, drain write in cycle %0d",
+               order, held_for(setup), access);
+      if (held_for(setup) < 50) tb_fail("the setup write was not held behind the full table");
+      drain_wait_done($sformatf("a held setup write, order %0d", order), done_cycle);
+      env.model.final_check(held);
+      bar_check(7, $sformatf("barrier 7 after the drain, order %0d", order));
+      reset_after_drain(null);
+      bar_check(7, "barrier 7 after the reset that ends the drain");
+    end
+    sync_summary();
+    finish();
+  endtask
+
+  // RESET WITH A SETUP HELD
+  // The master gives the transfer up at the reset, or keeps it open so it
+  // is taken after the release on the reset barrier state.
+  task automatic test_barrier_setup_reset();
+    need_sync();
+    start();
+    env.sink.resize(16);
+    for (int keep = 0; keep < 2; keep++) begin
+      amu_apb_xfer x;
+      amu_apb_xfer next;
+      bar_setup(8, 1'b1, 3);
+      reg_write(REG_BAR_SELECT, 8);
+      send(arrive(8));
+      wait_quiet();
+      fill_table(250, 1);
+      for (int i = 0; i < REQ_CREDITS; i++) send(arrive(8));
+      need_ingress_full($sformatf("reset, keep %0d", keep));
+      x = env.apb.push(1'b1, REG_BAR_CONFIG, 32'h0000_0201);
+      wait_cycles(20);
+      if (x.done) tb_fail("the setup write completed with its earlier ops waiting behind a full table");
+      env.apb_keep_on_reset = keep;
+      unit_reset(3);
+      env.apb_keep_on_reset = 1'b0;
+      if (keep) begin
+        wait_xfer(x);
+        $display("INFO setup write kept open through the reset completed in cycle %0d, rst_ni rose in %0d",
+                 x.end_cycle, env.release_cycle);
+        if (x.slverr) tb_fail("PSLVERR on the setup write kept open through the reset");
+        reg_expect(REG_BAR_SELECT, '1, 32'h0, "BAR_SELECT after the reset");
+        reg_write(REG_BAR_SELECT, 0);
+        reg_expect(REG_BAR_CONFIG, 32'hFF01, 32'h0201, "BAR_CONFIG of barrier 0 after the kept setup write");
+        bar_check(0, "barrier 0 set up by the write kept open through the reset");
+        bar_check(8, "barrier 8 after the reset");
+      end else begin
+        if (x.end_cycle != 0 && x.end_cycle >= env.reset_cycle) tb_fail("the abandoned setup write completed");
+        bar_check(8, "barrier 8 after a reset with its setup write held");
+      end
+
+      // barrier ops and setups work at once after the reset
+      bar_setup(8, 1'b1, 2);
+      for (int i = 0; i < 5; i++) send(arrive(8));
+      next = env.apb.push(1'b1, REG_BAR_GEN, 32'h0000_0100);
+      wait_xfer(next);
+      wait_quiet();
+      bar_check(8, "barrier 8 set up again after the reset");
+    end
+    sync_summary();
+    finish();
+  endtask
+
+  // OTHER APB ACCESSES BEHIND A HELD SETUP
+  // They start once the write is applied and complete in their first
+  // access cycle, and the barrier registers read the applied state.
+  task automatic test_barrier_setup_apb_wait();
+    need_sync();
+    start();
+    env.sink.resize(16);
+    for (int round = 0; round < 4; round++) begin
+      amu_apb_xfer setup;
+      amu_apb_xfer xs[$];
+      bit [31:0] config_value = random_config(1'b1, urange(2, 6));
+      bit [15:0] generation = 16'($urandom());
+      bit is_gen = round[0];
+      bit enable;
+      int unsigned participants;
+      int unsigned count;
+      bit [15:0] gen_now;
+      bar_setup(9, 1'b1, 3);
+      reg_write(REG_BAR_SELECT, 9);
+      send(arrive(9));
+      wait_quiet();
+      if (round >= 2) env.sink.set_backpressure(30, 0, 0, 0);
+      fill_table(250, 1);
+      for (int i = 0; i < REQ_CREDITS; i++) send(i < 3 ? arrive(9) : random_op(fresh_line(), 60));
+      need_ingress_full($sformatf("APB round %0d", round));
+      setup = env.apb.push(1'b1, is_gen ? REG_BAR_GEN : REG_BAR_CONFIG, is_gen ? 32'(generation) : config_value);
+      xs.push_back(env.apb.push(1'b0, REG_BAR_STATUS, 0));
+      xs.push_back(env.apb.push(1'b0, REG_BAR_CONFIG, 0));
+      xs.push_back(env.apb.push(1'b0, REG_BAR_GEN, 0));
+      xs.push_back(env.apb.push(1'b0, REG_STATUS, 0));
+      xs.push_back(env.apb.push(1'b1, REG_RETRY_BACKOFF, 32'(20 + round)));
+      xs.push_back(env.apb.push(1'b0, REG_RETRY_BACKOFF, 0));
+      xs.push_back(env.apb.push(1'b0, REG_ID, 0));
+      wait_xfer(xs[$]);
+      write_backoff(RETRY_BACKOFF_RESET);
+      if (held_for(setup) < 50)
+        tb_fail($sformatf("setup write held only %0d cycles behind a full table", held_for(setup)));
+      if (xs[0].start_cycle != setup.end_cycle + 1)
+        tb_fail($sformatf("the read after the setup write began in cycle %0d, the write completed in %0d",
+                          xs[0].start_cycle, setup.end_cycle));
+      foreach (xs[i])
+      if (xs[i].slverr || xs[i].end_cycle != xs[i].start_cycle + 1)
+        tb_fail($sformatf("access to 0x%03h after a held setup write: PSLVERR %0d, %0d wait cycles",
+                          xs[i].addr, xs[i].slverr, xs[i].end_cycle - xs[i].start_cycle - 1));
+      if (xs[5].rdata != 32'(20 + round)) tb_fail($sformatf("RETRY_BACKOFF reads 0x%08h", xs[5].rdata));
+      if (xs[6].rdata != AMU_ID_VALUE) tb_fail($sformatf("ID reads 0x%08h", xs[6].rdata));
+
+      // nothing reached barrier 9 after the write, so the reads show it as applied
+      wait_quiet();
+      env.sink.set_backpressure(100, 0, 0, 0);
+      if (!env.model.sync.barrier_state(9, enable, participants, count, gen_now))
+        tb_fail("barrier 9 has no single state after the round");
+      if (xs[0].rdata != 32'(count) || xs[1].rdata != {16'd0, 8'(participants - 1), 7'd0, enable} ||
+          xs[2].rdata != 32'(gen_now))
+        tb_fail($sformatf(
+                "right after the %s write, BAR_STATUS 0x%08h BAR_CONFIG 0x%08h BAR_GEN 0x%08h, applied state count %0d participants %0d enable %0d generation 0x%04h",
+                is_gen ? "BAR_GEN" : "BAR_CONFIG", xs[0].rdata, xs[1].rdata, xs[2].rdata, count,
+                participants, enable, gen_now));
+      if (!is_gen && xs[0].rdata != 0) tb_fail("BAR_STATUS not 0 right after a BAR_CONFIG write");
+      bar_check(9, $sformatf("barrier 9 after APB round %0d", round));
+    end
+    sync_summary();
     finish();
   endtask
