@@ -1650,6 +1650,7 @@
       xs.push_back(env.apb.push(1'b0, REG_RETRY_BACKOFF, 0));
       xs.push_back(env.apb.push(1'b0, REG_ID, 0));
       wait_xfer(xs[$]);
+      env.home.set_retry_backoff(20 + round, xs[4].end_cycle);
       write_backoff(RETRY_BACKOFF_RESET);
       if (held_for(setup) < 50)
         tb_fail($sformatf("setup write held only %0d cycles behind a full table", held_for(setup)));
