@@ -11,7 +11,8 @@ module amu_tb
     parameter int unsigned WB_IDS = amu_pkg::WB_IDS,
     parameter int unsigned EVICT_LOW_WATER = amu_pkg::EVICT_LOW_WATER,
     parameter int unsigned BARRIERS = amu_pkg::BARRIERS,
-    parameter int unsigned MONITOR_KEYS = amu_pkg::MONITOR_KEYS
+    parameter int unsigned MONITOR_KEYS = amu_pkg::MONITOR_KEYS,
+    parameter int unsigned FILL_BUFS = amu_pkg::FILL_BUFS
 );
   timeunit 1ns; timeprecision 100ps;
 
@@ -69,7 +70,8 @@ module amu_tb
       .WB_IDS         (WB_IDS),
       .EVICT_LOW_WATER(EVICT_LOW_WATER),
       .BARRIERS       (BARRIERS),
-      .MONITOR_KEYS   (MONITOR_KEYS)
+      .MONITOR_KEYS   (MONITOR_KEYS),
+      .FILL_BUFS      (FILL_BUFS)
   ) u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -137,13 +139,14 @@ module amu_tb
     cfg.evict_low_water = EVICT_LOW_WATER;
     cfg.barriers = BARRIERS;
     cfg.monitor_keys = MONITOR_KEYS;
+    cfg.gnt_credits = FILL_BUFS;
     env = new(cfg);
     // +PROGRESS_RULE=0 looks past the forward-progress rule while a failure is reduced
     if ($value$plusargs("PROGRESS_RULE=%d", rule)) env.model.progress_rule = rule != 0;
     tests = new(env);
     $display(
-        "INFO test %s seed %0d LINES %0d ENTRIES %0d FETCH_SLOTS %0d WB_IDS %0d BARRIERS %0d MONITOR_KEYS %0d FP_EN %0d SYNC_EN %0d",
-        name, seed, LINES, ENTRIES, FETCH_SLOTS, WB_IDS, BARRIERS, MONITOR_KEYS, FP_EN, SYNC_EN);
+        "INFO test %s seed %0d LINES %0d ENTRIES %0d FETCH_SLOTS %0d WB_IDS %0d FILL_BUFS %0d BARRIERS %0d MONITOR_KEYS %0d FP_EN %0d SYNC_EN %0d",
+        name, seed, LINES, ENTRIES, FETCH_SLOTS, WB_IDS, FILL_BUFS, BARRIERS, MONITOR_KEYS, FP_EN, SYNC_EN);
     // Reset falls after time zero, so the asynchronous reset sees an edge
     // and the flops leave their random power-up state before the first clock.
     #1;

@@ -395,6 +395,8 @@ class amu_tb_tests;
       "idle_gate_races": test_idle_gate_races();
       "power_random": test_power_random();
       "gated_credits": test_gated_credits();
+      "idle_gate_races_parked": test_idle_gate_races_parked();
+      "drain_parked_gated": test_drain_parked_gated();
       "snoop_not_held": test_snoop_not_held();
       "snoop_between_grant_and_first_op": test_snoop_between_grant_and_first_op();
       "snoop_races_hit": test_snoop_races_hit();
@@ -420,6 +422,13 @@ class amu_tb_tests;
       "sync_random": test_sync_random();
       "sync_reset": test_sync_reset();
       "sync_absent": test_sync_absent();
+      "barrier_setup_held": test_barrier_setup_held();
+      "barrier_setup_dropped": test_barrier_setup_dropped();
+      "barrier_setup_error": test_barrier_setup_error();
+      "barrier_setup_absent": test_barrier_setup_absent();
+      "barrier_setup_drain": test_barrier_setup_drain();
+      "barrier_setup_reset": test_barrier_setup_reset();
+      "barrier_setup_apb_wait": test_barrier_setup_apb_wait();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1377,7 +1386,7 @@ class amu_tb_tests;
           $sformatf(
           "fabric holds %0d request credits after reset, expected %0d", env.drv.credits, REQ_CREDITS
           ));
-    if (env.home.gnt_credits != GNT_CREDITS || env.home.rsp_credits != HRSP_CREDITS ||
+    if (env.home.gnt_credits != int'(cfg.gnt_credits) || env.home.rsp_credits != HRSP_CREDITS ||
         env.home.snp_credits != SNP_CREDITS)
       tb_fail($sformatf(
               "home holds GNT %0d RSP %0d SNP %0d credits after reset",
@@ -1671,7 +1680,7 @@ class amu_tb_tests;
     wait_cycles(10);
     reg_expect(REG_ERR_STATUS, '1, 32'h1 << ERR_BIT_PROTOCOL, {"ERR_STATUS after ", what});
     reg_expect(REG_ERR_CAPTURE, '1, 32'h0, {"ERR_CAPTURE after ", what});
-    if (env.home.gnt_credits != GNT_CREDITS || env.home.rsp_credits != HRSP_CREDITS)
+    if (env.home.gnt_credits != int'(cfg.gnt_credits) || env.home.rsp_credits != HRSP_CREDITS)
       tb_fail($sformatf(
               "home holds GNT %0d RSP %0d credits after %s",
               env.home.gnt_credits,
