@@ -500,8 +500,12 @@ class amu_tb_tests;
     // barrier registers
     if (!cfg.sync_en) begin
       reg_write(REG_BAR_SELECT, 32'h15);
-      reg_write(REG_BAR_CONFIG, 32'h0301);
-      reg_write(REG_BAR_GEN, 32'h1234);
+      // setup writes have no engine to apply them and answer PSLVERR
+      apb_write(REG_BAR_CONFIG, 32'h0301, err);
+      if (!err) tb_fail("no PSLVERR on BAR_CONFIG write without sync engine");
+      apb_write(REG_BAR_GEN, 32'h1234, err);
+      if (!err) tb_fail("no PSLVERR on BAR_GEN write without sync engine");
+      reg_write(REG_BAR_STATUS, 32'h1);
       reg_expect(REG_BAR_SELECT, '1, 32'h0, "BAR_SELECT without sync engine");
       reg_expect(REG_BAR_CONFIG, '1, 32'h0, "BAR_CONFIG without sync engine");
       reg_expect(REG_BAR_GEN, '1, 32'h0, "BAR_GEN without sync engine");
