@@ -500,8 +500,10 @@ class amu_tb_tests;
     // barrier registers
     if (!cfg.sync_en) begin
       reg_write(REG_BAR_SELECT, 32'h15);
-      reg_write(REG_BAR_CONFIG, 32'h0301);
-      reg_write(REG_BAR_GEN, 32'h1234);
+      apb_write(REG_BAR_CONFIG, 32'h0301, err);
+      if (!err) tb_fail("no PSLVERR on a setup write without the sync engine");
+      apb_write(REG_BAR_GEN, 32'h1234, err);
+      if (!err) tb_fail("no PSLVERR on a setup write without the sync engine");
       reg_expect(REG_BAR_SELECT, '1, 32'h0, "BAR_SELECT without sync engine");
       reg_expect(REG_BAR_CONFIG, '1, 32'h0, "BAR_CONFIG without sync engine");
       reg_expect(REG_BAR_GEN, '1, 32'h0, "BAR_GEN without sync engine");

@@ -1208,19 +1208,20 @@
   endtask
 
   // HELD SETUP WRITES
+  bit stream_stop;  // the forked stream of barrier ops checks these
+  bit stream_stopped;
+
   // A setup write holds PREADY low until every barrier op taken in before
   // its first access cycle has passed, and the sync model checks its order
   // and its completion cycle.
 
-  // Fills the request table with ops to lines whose fetch the home answers
-  // late, spread by spread cycles per line, so later requests wait in the
-  // ingress FIFO.
+  // Fills the request table with ops chained on four lines whose fetches
+  // the home answers late, spread cycles apart, so later requests wait in
+  // the ingress FIFO. Four lines keep the line store from filling up.
   task automatic fill_table(int unsigned latency, int unsigned spread);
-    line_addr_t slow = fresh_block(cfg.entries);
-    for (int i = 0; i < cfg.entries; i++) begin
-      env.home.line_latency[slow+i] = latency + spread * i;
-      send(random_op(slow + i, 60));
-    end
+    line_addr_t slow = fresh_block(4);
+    for (int i = 0; i < 4; i++) env.home.line_latency[slow+i] = latency + spread * i;
+    for (int i = 0; i < cfg.entries; i++) send(random_op(slow + i % 4, 60));
     while (env.drv.queue.size() != 0) @(env.tick);
   endtask
 
@@ -1282,8 +1283,8 @@
     env.sink.resize(16);
     for (int round = 0; round < rounds; round++) begin
       amu_apb_xfer xs[$];
-      bit stop = 1'b0;
-      bit stopped = 1'b0;
+      stream_stop = 1'b0;
+      stream_stopped = 1'b0;
       if (round % 3 == 2) env.sink.set_backpressure(50, 20, 20, 120);
       bar_setup(2, 1'b1, urange(2, 5));
       bar_setup(3, 1'b1, urange(1, 4));
@@ -1292,16 +1293,16 @@
 
       // The table is full, its lines come back two cycles apart, and
       // arrivals and waits of both barriers stream in behind it.
-      fill_table(250, 2);
+      fill_table(250, 40);
       fork
         begin
-          while (!stop) begin
+          while (!stream_stop) begin
             int b = chance(70) ? 2 : 3;
             wait_queue_below(4);
             if (chance(85)) send(arrive(b));
             else send(wait_bar(b, bar_generation(b)));
           end
-          stopped = 1'b1;
+          stream_stopped = 1'b1;
         end
       join_none
       need_ingress_full($sformatf("round %0d", round));
@@ -1322,10 +1323,10 @@
         setups++;
         if (held_for(xs[i]) > 2) held++;
       end
-      $display("INFO round %0d: first setup held %0d cycles, last %0d, %0d barrier ops answered",
+      $display("INFO round %0d: first setup held %0d cycles, last %0d, %0d requests answered",
                round, held_for(xs[1]), held_for(xs[$]), env.model.answered - checked_before);
-      stop = 1'b1;
-      while (!stopped) @(env.tick);
+      stream_stop = 1'b1;
+      while (!stream_stopped) @(env.tick);
       wait_quiet();
       env.sink.set_backpressure(100, 0, 0, 0);
       bar_check(2, $sformatf("barrier 2 after round %0d", round));
