@@ -16,7 +16,7 @@ RTL_LIST := $(BUILD_DIR)/rtl.f
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
   -j 2 --build-jobs 2 -O2
 
-.PHONY: all lint elab test test-one sim unit model mutants synth pnr clean
+.PHONY: all lint elab test test-one sim unit model mutants synth synth-sync pnr clean
 all: lint test elab
 
 # The file list is rewritten so that a mutant's copy of rtl/ can stand in.
@@ -141,6 +141,11 @@ FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 synth:
 	$(FLOW_MAKE) synth
 	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl
+
+# The sync engine alone at full size, from the same config and SDC, for its area.
+synth-sync:
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD_DIR)/flow_sync DESIGN_NAME=amu_sync DESIGN_NICKNAME=amu_sync synth
 
 pnr:
 	$(FLOW_MAKE)

@@ -340,6 +340,81 @@ wakes it and a write ahead of it is seen by its compare through forwarding.
   queue through a second push port and never needs the RAM's write port.
 - Lines with a key are reported to the directory (``keyed_i``) and are never
   evicted.
+- The keyed-line vector is kept by its changes. A new address key sets its
+  line, and a freed one clears it unless another key still names the line,
+  which costs one slot compare per key instead of a slot decoder per key.
+
+Area of the sync engine
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-sync`` synthesizes amu_sync alone at full size (64 barriers, 32
+keys, 256 lines, 128 entries) from syn/config.mk and the same SDC, and the
+figures below are from its statistics report. The target is under 20,000
+cells for the engine, and we miss it.
+
+.. list-table:: Sync engine after synthesis
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - unit
+     - flops
+     - cells
+     - main structures
+   * - amu_barrier
+     - 2,279
+     - 20,798
+     - 64 records of 33 bits, their E2 and APB read ports and two write
+       ports, the wake vector, two in-flight counters, the held setup
+   * - amu_wait_monitor
+     - 1,397
+     - 14,656
+     - 32 keys of 32 bits (address, list head, waiter count), 256 keyed-line
+       bits, key compares for park, wake and the keyed vector, walker
+   * - amu_sync in all
+     - 3,683
+     - 35,654
+     - the two units, and the barrier wake register between them (7 flops,
+       200 cells)
+
+The barrier unit was also synthesized alone with one structure removed at a
+time, to see where its cells go:
+
+.. list-table:: amu_barrier by structure
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - structure
+     - cells
+     - how it was measured
+   * - whole unit, synthesized alone
+     - 21,235
+     - reference for the rows below
+   * - APB read port (64 to 1, 33 bits)
+     - 4,578
+     - removed, the register reads tied to barrier 0
+   * - wake vector and its round robin (64 bits)
+     - 1,956
+     - removed, no wake kept pending
+   * - records with the E2 read port, both write ports, counters and held
+       setup
+     - 14,701
+     - the remainder
+
+Against the earlier engine (74,054 cells for 3,923 flops) the held setup
+removed the eight-deep queue and its overlay on the register reads, and
+keeping the keyed-line vector by its changes took the monitor from 33,346
+cells to 14,656.
+
+The barrier records are the structure that cannot reach the target in
+flops. The E2 op reads its barrier's record in the cycle it updates it, so
+the records need a 64 to 1 read port of 33 bits and a write port per barrier
+in every cycle, which with the flops alone is about 14,700 cells, and the
+APB read port adds 4,600. Moving the records into the 1R1W register file
+would take them out, but its read is registered, so the barrier id would have
+to be known in E1. A table-issued op gets its operand from the payload RAM in
+E1, so the id would have to be kept in the table's entry records and carried
+on the issue, and the APB reads and the setup writes would need a port of
+their own beside the op's. We have not made that change.
 
 Power and drain
 ---------------

@@ -6,8 +6,10 @@ step, with its severity, the fix we took and the test or run that covers it.
 DR1 to DR14 were found before design work started and DR15 to DR20 in a second
 pass over the fixed architecture. DR21 to DR23 were found by tests, and DR24
 to DR31 while the FP adder, the sync engine and power control were designed.
-D1 to D4 are places where the design departs from the architecture those
-cases were found against.
+CR5 comes from the review of the closure changes, and DR32 to DR34 were found
+while the held barrier setup and parked waits off the clock were built. D1 to
+D3 are places where the design departs from the architecture those cases were
+found against.
 
 Tests are top-level tests unless marked (unit). A test marked not written yet
 does not exist, and its rule is already in the Tresco-AMU interface
@@ -266,10 +268,11 @@ specification.
        behind a full table, so it is applied after the setup, against the
        8-cycle window.
      - medium
-     - Each setup is tagged with the count of barrier ops seen at the port and
-       applied once that many have passed E2. Up to 8 setups wait.
-     - ``barrier_setup_race`` (offsets -12 to +12). Under a full table: not
-       written yet.
+     - A setup write is held, with PREADY low, until every barrier op taken
+       in before its first access cycle has passed E2, and is applied after
+       the last of them. One setup is held at a time (CR5).
+     - ``barrier_setup_race`` (offsets -12 to +12), ``barrier_setup_held``
+       (under a full table).
    * - DR27
      - FP adds stream to one lane of line A beside an integer stream to line
        B. P2 holds A's next add behind the last one, and the pick keeps
@@ -318,10 +321,48 @@ specification.
        the copy, which drives nothing else.
      - ``make synth``. ``regs_fields`` and ``reset_first_cycle`` (PREADY in
        the first cycle after reset).
-   * - D4
-     - Parked waits and held lines are not work for the clock gates.
-     - none
-     - A parked wait holds its request table entry, and an entry in use is
-       work, so with a wait parked every unit stays clocked. Listed as a
-       known issue.
-     - ``idle_power`` measures with nothing parked.
+   * - CR5
+     - A barrier op that decode rejects, or any barrier op in a build without
+       the engine, is counted at acceptance and never passes E2. The next
+       setup then holds PREADY low for good, which blocks the drain and every
+       register. Found in review of the held setup.
+     - high
+     - Barrier ops are counted only as the port takes them in with the engine
+       built, where every barrier opcode decodes without error and reaches E2
+       (a bad id is answered in E2). Without the engine a setup write
+       completes at once with PSLVERR.
+     - ``barrier_setup_error``, ``barrier_setup_absent`` (``nosync``,
+       ``base``), ``sync_absent``, ``regs`` on ``nosync`` and ``base``.
+   * - DR32
+     - A request flit sent without a credit was dropped only when the FIFO
+       was full. On a FIFO with room it was taken in, so the credit count
+       went past the FIFO depth, and a barrier flit dropped at a full FIFO
+       was still counted for the setup order, holding back every later
+       setup.
+     - high
+     - amu_ports takes a flit only while the fabric holds a credit by our
+       count. Any other flit is dropped, sets the PROTOCOL error bit and
+       returns no credit, and the barrier count is taken from the flits it
+       takes in.
+     - ``barrier_setup_dropped`` (a flit at a full FIFO). A flit without a
+       credit on a FIFO with room: not written yet.
+   * - DR33
+     - A setup write waits for the barrier ops ahead of it, and those can
+       wait for request table entries, which wait for response credits.
+       While the fabric withholds response credits the APB bus stays held,
+       so a CTRL.DRAIN write or an error status read waits as well.
+     - low
+     - None in the design. The order of a setup after the ops taken in before
+       it needs that wait, and the specification states it.
+     - ``barrier_setup_apb_wait`` (accesses queued behind a held setup).
+   * - DR34
+     - With waits parked every unit stayed clocked (the earlier D4), because
+       an entry in use counted as work.
+     - medium
+     - amu_rsp_send counts entries whose WOKEN response waits in the result
+       RAM, and the table is work only while it has more entries in use than
+       that. Every wake arrives as traffic and enables the units it needs,
+       and the monitor's walker keeps the table clocked through the engine's
+       busy.
+     - ``idle_power`` (with 96 waits parked on 32 keys and lines held),
+       ``idle_gate_races_parked``, ``drain_parked_gated``.

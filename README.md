@@ -69,7 +69,7 @@ Figures from `make test`, default build, home latency 60 cycles.
 | FP adds to other lanes of one word, over the words of one line, and beside integer ops | 1 per cycle | 1.000 per cycle in each stream | `same_line_fp_lanes` |
 | distinct cold lines | 0.5 per cycle | 0.519 per cycle over 2,304 ops (0.515 after the first 256) | `cold_line_stream` |
 | arrivals to one barrier | 1 per cycle | 1.000 per cycle over 1,024 arrivals | `barrier_arrival_rate` |
-| clock enables with no traffic | under 5 % of flop-cycles | 0.947 % | `idle_power` |
+| clock enables with no traffic | under 5 % of flop-cycles | 0.954 % with nothing held, and the same with 96 waits parked on 32 keys and 48 lines held | `idle_power` |
 | snoop answered, snoop to answer on the ports | the stated 25 cycles | 16 cycles worst seen | `snoop_bound` |
 
 ## Synthesis
@@ -114,11 +114,10 @@ The list is empty.
 | item | reason |
 |---|---|
 | 533 MHz at the slow corner | missed by 108.2 ps in `u_line_dir` (`make synth`, before placement). The worst paths run from the snoop release through the line states into the 256 ready bits of the issue pick, and into the count of Invalid and Evicting lines. This is the second attempt at the clock; the first missed by 115.7 ps on the head, next-pointer and tail path, which is gone |
-| parked waits keep the units clocked | a parked wait holds its request table entry, and an entry in use counts as work, so the clock gates stay open while any wait is parked. `idle_power` measures with nothing parked |
 | layout | not run: the design is far over the 40,000 cells the flow takes in one piece |
 | formal proofs, coverage | not run in CI yet |
 | snoop bound of 25 cycles | derived for the design, not shown to be reached; the tests saw 16 |
-| barrier setups | at most 8 setup writes can wait for earlier barrier ops; a ninth applies the oldest at once. A barrier flit that the ingress drops (one sent without a credit) is still counted and holds back later setups |
+| sync engine area | 35,654 cells for the engine alone at full size (`make synth-sync`), against a target of 20,000. The 64 barrier records stay in flops with two read ports and two write ports, because the op in E2 reads and writes its record in one cycle; the design notes say what moving them to a register file needs. The synthesis table above predates the held setup |
 | drain of a few idle lines | the evictor's sweep gives back about one line per 32 cycles when few lines are held (`drain_idle_lines`); no drain time is specified |
 | mutants | M05 is waived: it only sends an eviction one cycle sooner, and the specification leaves eviction timing free. M12 and M28 are proved equivalent with eqy in every `make mutants` run (`scripts/mutant_eqy.sh`) |
 | area | most cells are flops and their read multiplexers: the line directory keeps its 256 line records, tags and chain pointers in flops for the fully associative search, the sync engine keeps 64 barrier records and 32 keys, and the coherent requester keeps its 8 fill buffers and the writeback queue in flops. Only the directory's tag reads by slot have moved to RAM copies so far |
