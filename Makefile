@@ -16,7 +16,7 @@ RTL_LIST := $(BUILD_DIR)/rtl.f
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
   -j 2 --build-jobs 2 -O2
 
-.PHONY: all lint elab test test-one sim unit model mutants synth pnr pnr-unit pnr-report gls-synth gls gls-rtl clean
+.PHONY: all lint elab test test-one sim unit model mutants synth synth-sync pnr pnr-unit pnr-report gls-synth gls gls-rtl clean
 all: lint test elab
 
 # The file list is rewritten so that a mutant's copy of rtl/ can stand in.
@@ -162,6 +162,11 @@ UNIT_FLOW = $(FLOW_MAKE) WORK_HOME=$(PNR_WORK)/$(UNIT) DESIGN_NAME=amu_$(UNIT) \
 synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl
+
+# The sync engine alone at full size, from the same config and SDC, for its area.
+synth-sync:
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD_DIR)/flow_sync DESIGN_NAME=amu_sync DESIGN_NICKNAME=amu_sync synth
 
 # Every unit runs, and the target fails if any of them misses.
 pnr:

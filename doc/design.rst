@@ -306,17 +306,28 @@ answer in the same cycle. Parks and line writes reach the monitor in E3 as an
 ``amu_mon_evt_t``, in program order, so a write right behind a wait always
 wakes it and a write ahead of it is seen by its compare through forwarding.
 
-- amu_barrier keeps 64 records and closes each op's read-modify-write in E2,
-  so arrivals to one barrier run at one per cycle.
-- A BAR_CONFIG or BAR_GEN write is tagged with the count of barrier ops seen
-  on the request port up to its access cycle, and applied when that many have
-  passed E2. Every arrival that came before the write is then applied before
-  it, however long it waited in the ingress FIFO or the side chain. Up to 8
-  writes wait in a queue. The port count runs one cycle behind the port,
-  from a register in amu_top, so the engine's clock gate can follow it.
+- amu_barrier keeps ``BARRIERS`` records in flops and closes each op's
+  read-modify-write in E2, so arrivals to one barrier run at one per cycle.
+  The records have two write ports, one for the op in E2 and one for the
+  held setup.
+- Barrier ops are counted as amu_ports takes them in (``req_taken_o``), from
+  a register in amu_top, so the count runs one cycle behind the port and the
+  engine's clock gate can follow it. A flit dropped for want of a credit is
+  never counted. With the engine built a barrier op has no decode error, so
+  every counted op passes E2. A second counter drops as ops pass E2, and the
+  difference is the number of barrier ops in flight.
+- A BAR_CONFIG or BAR_GEN write is taken in its first access cycle, together
+  with the number of barrier ops in flight after that cycle's E2. The count
+  drops with every later barrier op in E2, and the setup is applied in the
+  cycle its last earlier op passes E2, after that op. amu_regs holds PREADY
+  low (``hold_o``) from the first access cycle until the barrier unit clears
+  ``setup_held_o``, so the APB bus itself keeps a second setup out. A setup
+  write therefore takes at least two wait states.
+- Register reads come straight from the records, since nothing is pending
+  once a setup write has completed.
 - Barrier completions and setups set a pending wake per barrier, sent one per
   cycle round robin.
-- The monitor has ``min(32, LINES/2)`` keys. A park joins the key of its word
+- The monitor has ``min(MONITOR_KEYS, LINES/2)`` keys. A park joins the key of its word
   or barrier, or takes the lowest free key. Whether a wait can park is decided
   in E2 and counts the park now in E3. The quota counts waits from their park
   until their wake is queued.
@@ -329,6 +340,81 @@ wakes it and a write ahead of it is seen by its compare through forwarding.
   queue through a second push port and never needs the RAM's write port.
 - Lines with a key are reported to the directory (``keyed_i``) and are never
   evicted.
+- The keyed-line vector is kept by its changes. A new address key sets its
+  line, and a freed one clears it unless another key still names the line,
+  which costs one slot compare per key instead of a slot decoder per key.
+
+Area of the sync engine
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-sync`` synthesizes amu_sync alone at full size (64 barriers, 32
+keys, 256 lines, 128 entries) from syn/config.mk and the same SDC, and the
+figures below are from its statistics report. The target is under 20,000
+cells for the engine, and we miss it.
+
+.. list-table:: Sync engine after synthesis
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - unit
+     - flops
+     - cells
+     - main structures
+   * - amu_barrier
+     - 2,279
+     - 20,798
+     - 64 records of 33 bits, their E2 and APB read ports and two write
+       ports, the wake vector, two in-flight counters, the held setup
+   * - amu_wait_monitor
+     - 1,397
+     - 14,656
+     - 32 keys of 32 bits (address, list head, waiter count), 256 keyed-line
+       bits, key compares for park, wake and the keyed vector, walker
+   * - amu_sync in all
+     - 3,683
+     - 35,654
+     - the two units, and the barrier wake register between them (7 flops,
+       200 cells)
+
+The barrier unit was also synthesized alone with one structure removed at a
+time, to see where its cells go:
+
+.. list-table:: amu_barrier by structure
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - structure
+     - cells
+     - how it was measured
+   * - whole unit, synthesized alone
+     - 21,235
+     - reference for the rows below
+   * - APB read port (64 to 1, 33 bits)
+     - 4,578
+     - removed, the register reads tied to barrier 0
+   * - wake vector and its round robin (64 bits)
+     - 1,956
+     - removed, no wake kept pending
+   * - records with the E2 read port, both write ports, counters and held
+       setup
+     - 14,701
+     - the remainder
+
+Against the earlier engine (74,054 cells for 3,923 flops) the held setup
+removed the eight-deep queue and its overlay on the register reads, and
+keeping the keyed-line vector by its changes took the monitor from 33,346
+cells to 14,656.
+
+The barrier records are the structure that cannot reach the target in
+flops. The E2 op reads its barrier's record in the cycle it updates it, so
+the records need a 64 to 1 read port of 33 bits and a write port per barrier
+in every cycle, which with the flops alone is about 14,700 cells, and the
+APB read port adds 4,600. Moving the records into the 1R1W register file
+would take them out, but its read is registered, so the barrier id would have
+to be known in E1. A table-issued op gets its operand from the payload RAM in
+E1, so the id would have to be kept in the table's entry records and carried
+on the issue, and the APB reads and the setup writes would need a port of
+their own beside the op's. We have not made that change.
 
 Power and drain
 ---------------
@@ -370,8 +456,9 @@ a reset and for 32 cycles after it.
    * - request table
      - 2
      - u_req_table (with u_rsp_send)
-     - request front buffer valid, an entry in use, or the directory busy
-       (I2 held, a line Fetching, Filling or Evicting)
+     - request front buffer valid, an entry in use that holds no parked
+       wait, the directory busy (I2 held, a line Fetching, Filling or
+       Evicting), or the sync engine busy
    * - exec
      - 3
      - u_exec (with the FP adder when built)
@@ -400,11 +487,27 @@ a reset and for 32 cycles after it.
      - clocked in every cycle
 
 Core work is any of: the request front buffer valid, a snoop in the capture
-register or in a directory tracker, an entry in use, the directory busy, the
+register or in a directory tracker, an entry in use that holds no parked
+wait, the directory busy, the
 coherent requester not idle (a fetch slot or writeback id in use, a GrantAck
 queued, a Grant event or an SRSP flit), or a drain with lines still held.
-Parked waits and held lines are not work, because their wake arrives as
-traffic. An op leaves exec and the line store at most 3 cycles after its
+Parked waits, monitor keys and held lines are not work, because their wake
+arrives as traffic. amu_rsp_send counts the entries whose WOKEN response
+waits in the result RAM, from the park to the wake, and the table is busy
+only while it has more entries in use than that. A wake then starts from
+the front buffer like any other input:
+
+- A write to a keyed word, or an arrival that completes a barrier, is a
+  request and enables every core unit and the engine.
+- A snoop of a keyed line enables the core units, and its release reaches
+  the monitor while the snoop tracker keeps them clocked.
+- A Grant arrives only for a fetch in flight, which is core work already.
+- An APB setup write or drain enables the registers and the engine through
+  the pending transfer, and the held setup keeps the engine busy.
+
+A woken key keeps the engine busy until its walker has queued the last
+waiter, and the engine's busy enables the request table, so every wake
+reaches the done queue on a clocked table. An op leaves exec and the line store at most 3 cycles after its
 entry is freed, which the quiet cycles cover. The evictor runs only while
 the directory is clocked, so below the low-water mark it can pause once the
 last writeback is acknowledged and the quiet cycles have passed, until the
