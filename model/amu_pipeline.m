@@ -15,6 +15,8 @@ const
   FILL_HEAD_FIRST: true;     -- snooped Filling line performs its head op first
   FORCE_ONE_OP: true;        -- snooped held line performs one waiting op first
   P2_RECHECK: true;          -- P2 checks the line record before it issues
+  BYPASS_AFTER_ISSUE: true;  -- head bypass only when the P2 op of the cycle issued
+  PICK_MASK: true;           -- pick masks a line whose last op or fill head P2 holds
   APPEND_POP_ONE_PLACE: true; -- append meeting the pop of the last entry
   FREE_SEES_APPEND: true;    -- WbAck or release counts an append of the same cycle
 
@@ -114,6 +116,7 @@ type
     p2_valid: boolean;
     p2_other: boolean;       -- P1 picked another line
     p2_slot: slot_t;
+    p2_head: entry_t;        -- entry read at the pick, P2 issues it
     ready: array[slot_t] of boolean;      -- registered ready vector
     ready_first: array[slot_t] of boolean; -- fills and snooped lines
     rr_other: boolean;       -- round robin between this line and the others
@@ -216,6 +219,17 @@ begin
          (line.snoop = SN_NONE | line.forced);
 end;
 
+-- P2 holds the last op of the line, its fill head or its forced op, so the
+-- pick may not take the line again until its record shows the pop.
+function last_taken(var line: line_t): boolean;
+begin
+  if line.empty then
+    return false;
+  endif;
+  return line.head = line.tail | line.forced |
+         (line.state = L_FILLING & !line.fill_issued);
+end;
+
 function priority(var line: line_t): boolean;
 begin
   return line.state = L_FILLING | line.forced;
@@ -241,6 +255,7 @@ begin
   p.p2_valid := false;
   p.p2_other := false;
   undefine p.p2_slot;
+  undefine p.p2_head;
   for s: slot_t do
     p.ready[s] := false;
     p.ready_first[s] := false;
@@ -284,6 +299,7 @@ end;
 ruleset req_valid: boolean; req_addr: addr_t;
         env: env_e; env_addr: addr_t;
         evict: boolean;
+        fp_hold: boolean;
         other: other_e do
 rule "clock"
   (req_valid | req_addr = 0) &
@@ -295,6 +311,10 @@ rule "clock"
   ((env != ENV_OTHER_SNOOP & env != ENV_NONE) | env_addr = 0) &
   (env != ENV_OTHER_SNOOP | !p.snp.valid) &
   (other != OTHER_FAST | !p.i2.valid) &
+  -- An FP add holds the next op of its line while it is in E1 or E2. Only
+  -- the E1 case is modelled, which is enough for a drop and a second pick of
+  -- the same line in one cycle.
+  (!fp_hold | (p.p2_valid & in_stage(p.e1, p.p2_slot))) &
   (env != ENV_WB_ACK | (p.home[env_addr].wb = WB_SENT & !p.home[env_addr].snooped))
 ==>
 var
@@ -310,6 +330,8 @@ var
   pop: array[slot_t] of boolean;
   append: array[slot_t] of boolean;
   append_e: entry_t;
+  pop_e: entry_t;
+  masked: array[slot_t] of boolean;
   old: value_t;
   writes: boolean;
   port_busy: boolean;
@@ -332,8 +354,10 @@ begin
   for s: slot_t do
     pop[s] := false;
     append[s] := false;
+    masked[s] := PICK_MASK & o.p2_valid & o.p2_slot = s & last_taken(o.lines[s]);
   end;
   undefine append_e;
+  undefine pop_e;
   wb_ack := false;
 
   -- Release reads that have waited 3 cycles hold issue for one cycle, so the
@@ -430,9 +454,15 @@ begin
   -- P2: ISSUE FROM THE TABLE
   other_issue := o.p2_other & !issue_block;
   if o.p2_valid then
-    if !o.lines[o.p2_slot].empty & !issue_block &
+    -- fp_hold stands for an FP add of the line still in E1 or E2 on the
+    -- same lanes. The op is dropped and the line stays ready.
+    if !o.lines[o.p2_slot].empty & !issue_block & !fp_hold &
        (issuable(o.lines[o.p2_slot]) | !P2_RECHECK) then
-      e := o.lines[o.p2_slot].head;
+      if isundefined(o.p2_head) then
+        error "P2 issues with no entry read";
+      endif;
+      e := o.p2_head;
+      pop_e := e;
       issue.valid := true;
       issue.slot := o.p2_slot;
       issue.addr := o.lines[o.p2_slot].tag;
@@ -450,7 +480,7 @@ begin
     endif;
     cover "P2 finds its pick closed"
       o.lines[o.p2_slot].snoop = SN_CLOSED & !o.lines[o.p2_slot].forced;
-    cover "P2 finds its pick empty" o.lines[o.p2_slot].empty;
+    assert !o.lines[o.p2_slot].empty "P2 finds its pick empty";
   endif;
 
   -- I2: ALLOCATE, APPEND OR FAST PATH
@@ -529,9 +559,9 @@ begin
   -- last entry makes the new entry the head.
   for s: slot_t do
     if pop[s] then
-      p.entries[o.lines[s].head].valid := false;
-      undefine p.entries[o.lines[s].head].seq;
-      undefine p.entries[o.lines[s].head].next;
+      p.entries[pop_e].valid := false;
+      undefine p.entries[pop_e].seq;
+      undefine p.entries[pop_e].next;
     endif;
     if pop[s] & append[s] then
       cover "append meets the pop of the last entry" o.lines[s].head = o.lines[s].tail;
@@ -545,7 +575,7 @@ begin
           undefine p.lines[s].tail;
         endif;
       else
-        p.lines[s].head := o.entries[o.lines[s].head].next;
+        p.lines[s].head := o.entries[pop_e].next;
         p.entries[o.lines[s].tail].next := append_e;
         p.lines[s].tail := append_e;
       endif;
@@ -555,7 +585,7 @@ begin
         undefine p.lines[s].head;
         undefine p.lines[s].tail;
       else
-        p.lines[s].head := o.entries[o.lines[s].head].next;
+        p.lines[s].head := o.entries[pop_e].next;
       endif;
     elsif append[s] then
       if o.lines[s].empty | (i2_alloc & i2_alloc_slot = s) then
@@ -830,13 +860,13 @@ begin
   pick_valid := false;
   pick_other := false;
   for s: slot_t do
-    if !pick_valid & o.ready[s] & o.ready_first[s] then
+    if !pick_valid & o.ready[s] & o.ready_first[s] & !masked[s] then
       pick_valid := true;
       pick := s;
     endif;
   end;
   for s: slot_t do
-    if !pick_valid & o.ready[s] then
+    if !pick_valid & o.ready[s] & !masked[s] then
       pick_valid := true;
       pick := s;
     endif;
@@ -850,14 +880,32 @@ begin
   endif;
   p.p2_other := pick_other;
   p.p2_valid := pick_valid;
+  undefine p.p2_head;
   if pick_valid then
     p.p2_slot := pick;
+    -- HEAD REGISTER
+    -- A line picked again while it is in P2 takes the entry after the P2
+    -- op, read in this cycle, but only if that op issued.
+    cover "line picked again while its P2 op is dropped"
+      o.p2_valid & o.p2_slot = pick & !pop[pick];
+    if o.p2_valid & o.p2_slot = pick & (pop[pick] | !BYPASS_AFTER_ISSUE) then
+      cover "line picked two cycles running issues through the bypass" pop[pick];
+      if !isundefined(o.p2_head) then
+        if !isundefined(o.entries[o.p2_head].next) then
+          p.p2_head := o.entries[o.p2_head].next;
+        endif;
+      endif;
+    elsif !o.lines[pick].empty then
+      p.p2_head := o.lines[pick].head;
+    endif;
   else
     undefine p.p2_slot;
   endif;
+  -- The ready bits load from the records as they stand in this cycle, and
+  -- from the P2 line of this cycle, so they lag the records by one cycle.
   for s: slot_t do
-    p.ready[s] := issuable(o.lines[s]);
-    p.ready_first[s] := issuable(o.lines[s]) & priority(o.lines[s]);
+    p.ready[s] := issuable(o.lines[s]) & !masked[s];
+    p.ready_first[s] := issuable(o.lines[s]) & priority(o.lines[s]) & !masked[s];
   end;
 
   -- SNOOP AGE

@@ -9,6 +9,7 @@ rtl/amu_issue_pick.sv
 rtl/amu_evictor.sv
 rtl/amu_snoop.sv
 rtl/amu_line_chain.sv
+rtl/amu_tag_cam.sv
 rtl/amu_line_dir.sv
 rtl/amu_rsp_send.sv
 rtl/amu_req_table.sv

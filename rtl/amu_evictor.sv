@@ -6,12 +6,15 @@ module amu_evictor
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned LINES  = amu_pkg::LINES,
     /* verilator lint_on VARHIDDEN */
-    parameter int unsigned WINDOW = 8
+    parameter int unsigned WINDOW = 8,
+    parameter int unsigned STAGES = 5
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic run_i,  // Invalid plus Evicting below the low-water mark
-    input logic [LINES-1:0] evict_ok_i,  // held, idle, unpinned, empty chain
+    input logic [LINES-1:0] evict_ok_i,  // held, unpinned, open, empty chain, no key
+    input logic [STAGES-1:0] stage_valid_i,  // line ops in E1 to E5
+    input slot_t stage_slot_i[STAGES],
     input logic [LINES-1:0] use_i,
     input logic [LINES-1:0] dirty_i,
     input logic tag_wr_i,  // tag written on allocation
@@ -60,11 +63,31 @@ module amu_evictor
     assign win_base = '0;
   end
 
+  // OPS IN FLIGHT
+  // Only the window and the held candidate are checked, by slot compares.
+  logic [WIN-1:0] win_busy;
+  logic           hold_busy;
+
+  always_comb begin
+    win_busy  = '0;
+    hold_busy = 1'b0;
+    for (int j = 0; j < STAGES; j++) begin
+      for (int k = 0; k < WIN; k++) begin
+        if (stage_valid_i[j] && slot_idx_t'(stage_slot_i[j]) == win_base + slot_idx_t'(k)) begin
+          win_busy[k] = 1'b1;
+        end
+      end
+      if (stage_valid_i[j] && slot_idx_t'(stage_slot_i[j]) == hold_slot_q) begin
+        hold_busy = 1'b1;
+      end
+    end
+  end
+
   // A line with its use bit set is passed over once, and the bit is cleared.
   always_comb begin
     for (int k = 0; k < WIN; k++) begin
       cand[k] = evict_ok_i[win_base+slot_idx_t'(k)] && !use_i[win_base+slot_idx_t'(k)]
-          && !(hold_valid_q && (hold_slot_q == win_base + slot_idx_t'(k)));
+          && !win_busy[k] && !(hold_valid_q && (hold_slot_q == win_base + slot_idx_t'(k)));
     end
     cand_first = cand & ~(cand - WIN'(1));
     cand_idx   = '0;
@@ -78,7 +101,7 @@ module amu_evictor
     cand_slot = win_base + slot_idx_t'(cand_idx);
   end
 
-  assign use_clear_o = sweep ? ((LINES'({WIN{1'b1}}) << win_base) & evict_ok_i & use_i) : '0;
+  assign use_clear_o = sweep ? ((LINES'(~win_busy) << win_base) & evict_ok_i & use_i) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,7 +148,7 @@ module amu_evictor
   always_comb begin
     evict_o = '0;
     evict_o.valid     = hold_valid_q && run_i && evict_ready_i && evict_ok_i[hold_slot_q]
-        && !(i1_valid_i && (i1_line_i == hold_tag));
+        && !hold_busy && !(i1_valid_i && (i1_line_i == hold_tag));
     evict_o.slot = slot_t'(hold_slot_q);
     evict_o.line_addr = hold_tag;
     evict_o.dirty = dirty_i[hold_slot_q];
@@ -133,7 +156,7 @@ module amu_evictor
 
   // ASSERTIONS
   `AMU_ASSERT(EvictOneHotPick, $onehot0(cand_first))
-  `AMU_ASSERT(EvictCandidateIdle, evict_o.valid |-> evict_ok_i[hold_slot_q])
+  `AMU_ASSERT(EvictCandidateIdle, evict_o.valid |-> evict_ok_i[hold_slot_q] && !hold_busy)
   `AMU_ASSERT(EvictOnlyWhenReady, evict_o.valid |-> evict_ready_i && run_i)
   `AMU_ASSERT(EvictNotInI1, evict_o.valid && i1_valid_i |-> i1_line_i != evict_o.line_addr)
   `AMU_ASSERT_KNOWN(EvictValidKnown, evict_o.valid)

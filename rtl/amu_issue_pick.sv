@@ -1,4 +1,4 @@
-// First issue stage, picking one ready line with snooped lines and fills ahead of a round robin.
+// Pick bits per line and the first issue stage, with snooped lines and fills ahead of a round robin.
 module amu_issue_pick
   import amu_pkg::*;
 #(
@@ -10,9 +10,12 @@ module amu_issue_pick
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic              hold_i,       // no pick, and P2 keeps its pick
-    input  logic  [LINES-1:0] ready_i,      // registered ready vector
-    input  logic  [LINES-1:0] first_i,      // ready lines a snoop waits on
-    input  logic  [LINES-1:0] fill_i,       // ready lines whose fill head waits
+    input  logic  [LINES-1:0] offer_i,      // chain not empty and the record lets the line issue
+    input  logic  [LINES-1:0] closed_i,     // a snoop closed the line
+    input  logic  [LINES-1:0] fill_i,       // fill head waiting
+    input  logic  [LINES-1:0] taken_i,      // P2 holds the last op, fill head or forced op
+    input  logic  [LINES-1:0] granted_i,    // Grant taken this cycle, from its register
+    input  logic  [LINES-1:0] snooped_i,    // snoop classified this cycle, from its tracker
     input  logic  [LINES-1:0] defer_i,      // lines taken only when no other line is ready
     input  logic              err_ready_i,  // decode errors waiting
     output logic  [LINES-1:0] pick_oh_o,    // line picked this cycle
@@ -25,24 +28,81 @@ module amu_issue_pick
   `include "amu_assert.svh"
 
   localparam int unsigned N = LINES + 1;
-  localparam int unsigned SLOT_IW = $clog2(LINES);
+  localparam int unsigned TREE = 1 << $clog2(N);
 
-  typedef logic [SLOT_IW-1:0] slot_idx_t;
-
-  function automatic logic [N-1:0] at_or_below(input logic [N-1:0] vec);
-    logic [N-1:0] below;
-    below = vec;
-    for (int shift = 1; shift < N; shift = shift * 2) begin
-      below = below | (below << shift);
+  // Lowest set bit, by a tree of any-bits and a top-down enable.
+  function automatic logic [N-1:0] lowest_one(input logic [N-1:0] vec);
+    logic [2*TREE-1:1] any;
+    logic [2*TREE-1:1] enable;
+    logic [   N-1:0] result;
+    for (int k = 0; k < TREE; k++) begin
+      any[TREE+k] = (k < N) ? vec[k] : 1'b0;
     end
-    return below;
+    for (int k = TREE - 1; k >= 1; k--) begin
+      any[k] = any[2*k] | any[2*k+1];
+    end
+    enable[1] = 1'b1;
+    for (int k = 1; k < TREE; k++) begin
+      enable[2*k]   = enable[k];
+      enable[2*k+1] = enable[k] & !any[2*k];
+    end
+    for (int k = 0; k < N; k++) begin
+      result[k] = vec[k] & enable[TREE+k];
+    end
+    return result;
   endfunction
 
+  // Positions above the set bit of a one-hot vector.
+  function automatic logic [N-1:0] above_one(input logic [N-1:0] onehot);
+    logic [2*TREE-1:1] any;
+    logic [2*TREE-1:1] below;
+    logic [   N-1:0] result;
+    for (int k = 0; k < TREE; k++) begin
+      any[TREE+k] = (k < N) ? onehot[k] : 1'b0;
+    end
+    for (int k = TREE - 1; k >= 1; k--) begin
+      any[k] = any[2*k] | any[2*k+1];
+    end
+    below[1] = 1'b0;
+    for (int k = 1; k < TREE; k++) begin
+      below[2*k]   = below[k];
+      below[2*k+1] = below[k] | any[2*k];
+    end
+    for (int k = 0; k < N; k++) begin
+      result[k] = below[TREE+k];
+    end
+    return result;
+  endfunction
+
+  // PICK BITS
+  // They are loaded from registered records and registered events only, so
+  // they may lag the records by a cycle. A line whose last op, fill head or
+  // forced op is in P2 is masked in the pick of that cycle and in the bits
+  // loaded at its end, which covers the two cycles before its record shows
+  // the pop. A Grant and a snoop classify come from registers, so they load
+  // the fill and first bits at once and keep the snoop bound as it was.
+  logic [LINES-1:0] ready_q;
+  logic [LINES-1:0] fill_ready_q;
+  logic [LINES-1:0] first_q;
+  logic [LINES-1:0] offered;
+
+  assign offered = offer_i & ~taken_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q      <= '0;
+      fill_ready_q <= '0;
+      first_q      <= '0;
+    end else begin
+      ready_q      <= offered | granted_i;
+      fill_ready_q <= (offered & fill_i) | granted_i;
+      first_q      <= offered & (closed_i | snooped_i);
+    end
+  end
 
   // PICK
   // The error chain takes the top position of the round robin. The six
-  // searches run side by side, and the top bit of each prefix tells whether
-  // its vector has any bit set. The round robin serves lines that are not
+  // searches run side by side. The round robin serves lines that are not
   // deferred first.
   logic [N-1:0] request;
   logic [N-1:0] preferred;
@@ -52,51 +112,51 @@ module amu_issue_pick
   logic [N-1:0] masked_preferred;
   logic [N-1:0] first_vec;
   logic [N-1:0] fill_vec;
-  logic [N-1:0] masked_below;
-  logic [N-1:0] request_below;
-  logic [N-1:0] masked_preferred_below;
-  logic [N-1:0] preferred_below;
-  logic [N-1:0] first_below;
-  logic [N-1:0] fill_below;
+  logic [N-1:0] first_pick;
+  logic [N-1:0] fill_pick;
+  logic [N-1:0] masked_preferred_pick;
+  logic [N-1:0] preferred_pick;
+  logic [N-1:0] masked_pick;
+  logic [N-1:0] request_pick;
   logic [N-1:0] pick;
+  logic         round_robin;
 
-  assign request = {err_ready_i, ready_i};
+  assign request = {err_ready_i, ready_q & ~taken_i};
   assign preferred = request & ~{1'b0, defer_i};
   assign masked = request & above_q;
   assign masked_preferred = preferred & above_q;
-  assign first_vec = {1'b0, first_i};
-  assign fill_vec = {1'b0, fill_i};
-  assign masked_below = at_or_below(masked);
-  assign request_below = at_or_below(request);
-  assign masked_preferred_below = at_or_below(masked_preferred);
-  assign preferred_below = at_or_below(preferred);
-  assign first_below = at_or_below(first_vec);
-  assign fill_below = at_or_below(fill_vec);
+  assign first_vec = {1'b0, first_q & ~taken_i};
+  assign fill_vec = {1'b0, fill_ready_q & ~taken_i};
+
+  assign first_pick = lowest_one(first_vec);
+  assign fill_pick = lowest_one(fill_vec);
+  assign masked_preferred_pick = lowest_one(masked_preferred);
+  assign preferred_pick = lowest_one(preferred);
+  assign masked_pick = lowest_one(masked);
+  assign request_pick = lowest_one(request);
 
   always_comb begin
-    above_d = above_q;
-    if (first_below[N-1]) begin
-      pick = first_vec & ~(first_below << 1);
-    end else if (fill_below[N-1]) begin
-      pick = fill_vec & ~(fill_below << 1);
-    end else if (masked_preferred_below[N-1]) begin
-      pick    = masked_preferred & ~(masked_preferred_below << 1);
-      above_d = masked_preferred_below << 1;
-    end else if (preferred_below[N-1]) begin
-      pick    = preferred & ~(preferred_below << 1);
-      above_d = preferred_below << 1;
-    end else if (masked_below[N-1]) begin
-      pick    = masked & ~(masked_below << 1);
-      above_d = masked_below << 1;
+    round_robin = 1'b1;
+    if (|first_vec) begin
+      pick = first_pick;
+      round_robin = 1'b0;
+    end else if (|fill_vec) begin
+      pick = fill_pick;
+      round_robin = 1'b0;
+    end else if (|masked_preferred) begin
+      pick = masked_preferred_pick;
+    end else if (|preferred) begin
+      pick = preferred_pick;
+    end else if (|masked) begin
+      pick = masked_pick;
     end else begin
-      pick = request & ~(request_below << 1);
-      if (request_below[N-1]) begin
-        above_d = request_below << 1;
-      end
+      pick = request_pick;
     end
   end
 
-  assign pick_oh_o  = hold_i ? '0 : pick[LINES-1:0];
+  assign above_d = (round_robin && (|request)) ? above_one(pick) : above_q;
+
+  assign pick_oh_o = hold_i ? '0 : pick[LINES-1:0];
   assign pick_err_o = !hold_i && pick[LINES];
 
   // P2 REGISTERS
@@ -108,7 +168,7 @@ module amu_issue_pick
       p2_slot_o  <= '0;
     end else if (!hold_i) begin
       above_q    <= above_d;
-      p2_valid_o <= request_below[N-1];
+      p2_valid_o <= |request;
       p2_err_o   <= pick[LINES];
       p2_slot_o  <= onehot_to_slot(amu_pkg::LINES'(pick[LINES-1:0]));
     end
@@ -117,14 +177,18 @@ module amu_issue_pick
   // ASSERTIONS
   `AMU_ASSERT(PickOneHot, $onehot0(pick))
   `AMU_ASSERT(PickIsReady, (pick & ~request) == '0)
-  `AMU_ASSERT(FillIsReady, (fill_i & ~ready_i) == '0)
-  `AMU_ASSERT(FirstIsReady, (first_i & ~ready_i) == '0)
+  `AMU_ASSERT(PickNotTaken, (pick_oh_o & taken_i) == '0)
+  `AMU_ASSERT(FillIsReady, (fill_ready_q & ~ready_q) == '0)
+  `AMU_ASSERT(FirstIsReady, (first_q & ~ready_q) == '0)
   `AMU_ASSERT(HoldKeepsP2, hold_i |=> $stable({p2_valid_o, p2_err_o, p2_slot_o}))
   `AMU_ASSERT(PickWhenAnyReady, (|request) |-> (|pick))
   `AMU_ASSERT(
       DeferredOnlyAlone,
-      (|(pick &{1'b0, defer_i})) && !first_below[N-1] && !fill_below[N-1] |-> preferred == '0)
+      (|(pick &{1'b0, defer_i})) && (first_vec == '0) && (fill_vec == '0) |-> preferred == '0)
   `AMU_COVER(DeferredPassedOver, (|(request &{1'b0, defer_i})) && (|(pick & preferred)))
+  `AMU_COVER(TakenLineMasked, (|(ready_q & taken_i)))
+  `AMU_ASSERT(GrantedLineQuiet, (granted_i & (offer_i | taken_i)) == '0)
+  `AMU_COVER(SnoopedLineFirst, (|(offered & snooped_i & ~closed_i)))
   `AMU_ASSERT_KNOWN(P2ValidKnown, p2_valid_o)
 
 endmodule

@@ -13,32 +13,32 @@ module amu_line_chain
     input  logic                    rst_ni,
     // I2 REQUEST
     input  logic                    i2_valid_i,
-    input  logic                    i2_side_i,                   // decode error or barrier op
+    input  logic                    i2_side_i,                  // decode error or barrier op
     input  slot_t                   i2_slot_i,
-    input  logic       [ LINES-1:0] i2_oh_i,                     // the slot as one bit on a hit
+    input  logic       [ LINES-1:0] i2_oh_i,                    // the slot as one bit on a hit
     input  amu_issue_t              i2_issue_i,
-    input  logic                    i2_fast_ok_i,                // matched line held and open
+    input  logic                    i2_fast_ok_i,               // matched line held and open
     output logic                    i2_fast_o,
     // APPENDS
-    input  logic       [ LINES-1:0] add_oh_i,                    // line takes the new entry
-    input  logic                    err_add_i,                   // side chain takes the new entry
+    input  logic       [ LINES-1:0] add_oh_i,                   // line takes the new entry
+    input  logic                    err_add_i,                  // side chain takes the new entry
     input  entry_t                  alloc_entry_i,
     output logic                    link_o,
     output entry_t                  link_prev_o,
     output logic       [ LINES-1:0] nonempty_q_o,
     output logic       [ LINES-1:0] nonempty_d_o,
     // LINE STATE
-    input  logic                    hold_i,                      // no issue this cycle
-    input  logic       [ LINES-1:0] open_q_i,                    // state lets the line issue
-    input  logic       [ LINES-1:0] open_d_i,
+    input  logic                    hold_i,                     // no issue this cycle
+    input  logic       [ LINES-1:0] open_q_i,                   // state lets the line issue
     input  logic       [ LINES-1:0] closed_q_i,
-    input  logic       [ LINES-1:0] closed_d_i,
     input  logic       [ LINES-1:0] forced_q_i,
-    input  logic       [ LINES-1:0] forced_d_i,
-    input  logic       [ LINES-1:0] fill_pending_q_i,            // Filling, fill head not issued
-    input  logic       [ LINES-1:0] fill_pending_d_i,
+    input  logic       [ LINES-1:0] fill_pending_q_i,           // Filling, fill head not issued
     input  logic       [ LINES-1:0] failed_q_i,
-    input  fill_idx_t               fill_idx_i        [ LINES],
+    input  logic                    fill_grant_i,               // Grant into a fill buffer
+    input  slot_t                   fill_grant_slot_i,
+    input  fill_idx_t               fill_grant_idx_i,
+    input  logic       [ LINES-1:0] granted_i,                  // fill_grant_i by line
+    input  logic       [ LINES-1:0] snooped_i,                  // snoop classified, by line
     output logic       [ LINES-1:0] pop_oh_o,
     // HEAD READ
     output entry_t                  head_entry_o,
@@ -48,11 +48,9 @@ module amu_line_chain
     output amu_issue_t              issue_o,
     output logic                    line_issue_o,
     output slot_t                   line_issue_slot_o,
-    output logic                    line_issue_maybe_o,          // a line op may issue now
+    output logic                    line_issue_maybe_o,         // a line op may issue now
     output logic       [STAGES-1:0] stage_valid_o,
-    output slot_t                   stage_slot_o      [STAGES],
-    output logic       [ LINES-1:0] inflight_o,                  // line op in E1 to E5
-    output logic       [ LINES-1:0] inflight_early_o             // line op in E1 to E4
+    output slot_t                   stage_slot_o      [STAGES]
 );
 
   `include "amu_assert.svh"
@@ -66,20 +64,14 @@ module amu_line_chain
   endfunction
 
   // CHAIN RECORDS
-  entry_t                 head_q                                      [ LINES];
-  entry_t                 head_d                                      [ LINES];
-  entry_t                 tail_q                                      [ LINES];
-  entry_t                 tail_d                                      [ LINES];
+  entry_t                 head_q                                                       [ LINES];
+  entry_t                 head_d                                                       [ LINES];
+  entry_t                 tail_q                                                       [ LINES];
+  entry_t                 tail_d                                                       [ LINES];
   logic      [ LINES-1:0] nonempty_q;
   logic      [ LINES-1:0] nonempty_d;
   logic      [ LINES-1:0] single_q;  // exactly one entry in the chain
   logic      [ LINES-1:0] single_d;
-  logic      [ LINES-1:0] ready_q;
-  logic      [ LINES-1:0] ready_d;
-  logic      [ LINES-1:0] fill_ready_q;
-  logic      [ LINES-1:0] fill_ready_d;
-  logic      [ LINES-1:0] first_q;  // ready lines a snoop waits on
-  logic      [ LINES-1:0] first_d;
 
   // Decode errors and barrier ops wait in a side chain of their own when E1
   // is taken. Barrier ops keep their arrival order through it.
@@ -96,7 +88,7 @@ module amu_line_chain
 
   // Line ops in E1 to E5
   logic      [STAGES-1:0] shadow_valid_q;
-  slot_idx_t              shadow_slot_q                               [STAGES];
+  slot_idx_t              shadow_slot_q                                                [STAGES];
 
   // FP ADD HAZARD
   // The sum of an FP add exists only at the end of its E4, so an op that
@@ -110,12 +102,20 @@ module amu_line_chain
   logic      [ LINES-1:0] fadd_line;
 
   // ISSUE PICK (P1)
+  // The pick bits are loaded from the records of this cycle, so they lag the
+  // records by one cycle. P2 checks the record of its line again.
   logic      [ LINES-1:0] pick_oh;
   logic                   pick_err;
   logic                   p2_valid;
   logic                   p2_err;
   slot_t                  p2_slot_full;
   slot_idx_t              p2_slot;
+  logic      [ LINES-1:0] p2_oh_q;
+  logic      [ LINES-1:0] taken;  // P2 holds the last op, fill head or forced op
+  logic      [ LINES-1:0] offer;  // chain not empty and the record lets the line issue
+
+  assign taken = p2_oh_q & (single_q | fill_pending_q_i | forced_q_i);
+  assign offer = nonempty_q & open_q_i;
 
   amu_issue_pick #(
       .LINES(LINES)
@@ -123,9 +123,12 @@ module amu_line_chain
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .hold_i     (hold_i),
-      .ready_i    (ready_q),
-      .first_i    (first_q),
-      .fill_i     (fill_ready_q),
+      .offer_i    (offer),
+      .closed_i   (closed_q_i),
+      .fill_i     (fill_pending_q_i),
+      .taken_i    (taken),
+      .granted_i  (granted_i),
+      .snooped_i  (snooped_i),
       .defer_i    (fadd_line),
       .err_ready_i(err_ready_q),
       .pick_oh_o  (pick_oh),
@@ -139,31 +142,66 @@ module amu_line_chain
 
   // P2 HEAD READ AND ISSUE
   // The line in P2 is also kept as one bit, which selects its records.
-  logic       [LINES-1:0] p2_oh_q;
-  entry_t                 p2_tail;
-  fill_idx_t              p2_fill_idx;
-  logic                   p2_go;
-  logic                   p2_line;
-  logic                   p2_fill;
-  logic                   p2_next_is_tail;
-  amu_issue_t             p2_issue;
-  logic                   i2_fast;
-  logic                   line_issue;
+  entry_t     p2_tail;
+  fill_idx_t  p2_fill_idx;
+  logic       p2_go;
+  logic       p2_line;
+  logic       p2_fill;
+  logic       p2_next_is_tail;
+  amu_issue_t p2_issue;
+  logic       i2_fast;
+  logic       line_issue;
 
-  // A pick made before its line closed is dropped here, unless it is the op
-  // the snoop lets through or the fill head.
+  // The pick saw the records of the cycle before, so an op whose line was
+  // closed, released or given back since then is dropped here and stays at
+  // its chain head. The fill head and the forced op pass a close.
   assign p2_go = p2_valid && !hold_i;
   assign p2_fill = |(p2_oh_q & fill_pending_q_i);
-  assign p2_line = p2_go && !p2_err && (|(p2_oh_q & (~closed_q_i | forced_q_i | fill_pending_q_i)))
-      && !p2_hazard;
+  assign p2_line = p2_go && !p2_err && (|(p2_oh_q & offer)) && !p2_hazard;
   assign p2_next_is_tail = head_next_i == (p2_err ? err_tail_q : p2_tail);
 
   always_comb begin
     p2_tail = '0;
-    p2_fill_idx = '0;
     for (int s = 0; s < LINES; s++) begin
       p2_tail = p2_tail | (p2_oh_q[s] ? tail_q[s] : '0);
-      p2_fill_idx = p2_fill_idx | (p2_oh_q[s] ? fill_idx_i[s] : '0);
+    end
+  end
+
+  // FILL BUFFER OF THE LINE IN P2
+  // Only the fill head needs its buffer, so each buffer keeps its slot from
+  // the Grant until its head issues, instead of a buffer number per line.
+  logic      [FILL_BUFS-1:0] fill_busy_q;
+  slot_idx_t                 fill_slot_q [FILL_BUFS];
+  logic      [FILL_BUFS-1:0] fill_match;
+
+  always_comb begin
+    for (int b = 0; b < FILL_BUFS; b++) begin
+      fill_match[b] = fill_busy_q[b] && fill_slot_q[b] == p2_slot;
+    end
+    p2_fill_idx = '0;
+    for (int b = 0; b < FILL_BUFS; b++) begin
+      if (fill_match[b]) begin
+        p2_fill_idx = fill_idx_t'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_busy_q <= '0;
+    end else begin
+      if (p2_line && p2_fill) begin
+        fill_busy_q[p2_fill_idx] <= 1'b0;
+      end
+      if (fill_grant_i) begin
+        fill_busy_q[fill_grant_idx_i] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_grant_i) begin
+      fill_slot_q[fill_grant_idx_i] <= slot_idx_t'(fill_grant_slot_i);
     end
   end
 
@@ -319,18 +357,8 @@ module amu_line_chain
   assign nonempty_q_o = nonempty_q;
   assign nonempty_d_o = nonempty_d;
 
-  // READY VECTOR
-  // A line going to P2 whose P2 read takes its last entry, its fill head or
-  // its forced op is not offered to the next pick.
-  always_comb begin
-    for (int s = 0; s < LINES; s++) begin
-      ready_d[s] = nonempty_d[s] && open_d_i[s] &&
-          !(next_p2_oh[s] && (single_d[s] || fill_pending_d_i[s] || forced_d_i[s]));
-      fill_ready_d[s] = ready_d[s] && fill_pending_d_i[s];
-      first_d[s] = ready_d[s] && closed_d_i[s];
-    end
-    err_ready_d = err_nonempty_d && !(next_p2_err && err_single_d);
-  end
+  // The error chain is one line, so its ready bit follows this cycle's events.
+  assign err_ready_d  = err_nonempty_d && !(next_p2_err && err_single_d);
 
   // SHADOW OF E1 TO E5
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -350,11 +378,6 @@ module amu_line_chain
   end
 
   always_comb begin
-    inflight_early_o = '0;
-    for (int k = 0; k < STAGES - 1; k++) begin
-      inflight_early_o = inflight_early_o | slot_bit(shadow_valid_q[k], shadow_slot_q[k]);
-    end
-    inflight_o = inflight_early_o | slot_bit(shadow_valid_q[STAGES-1], shadow_slot_q[STAGES-1]);
     for (int k = 0; k < STAGES; k++) begin
       stage_slot_o[k] = slot_t'(shadow_slot_q[k]);
     end
@@ -465,9 +488,6 @@ module amu_line_chain
       end
       nonempty_q     <= '0;
       single_q       <= '0;
-      ready_q        <= '0;
-      fill_ready_q   <= '0;
-      first_q        <= '0;
       err_head_q     <= '0;
       err_tail_q     <= '0;
       err_nonempty_q <= 1'b0;
@@ -482,9 +502,6 @@ module amu_line_chain
       end
       nonempty_q     <= nonempty_d;
       single_q       <= single_d;
-      ready_q        <= ready_d;
-      fill_ready_q   <= fill_ready_d;
-      first_q        <= first_d;
       err_head_q     <= err_head_d;
       err_tail_q     <= err_tail_d;
       err_nonempty_q <= err_nonempty_d;
@@ -499,29 +516,46 @@ module amu_line_chain
 `ifndef SYNTHESIS
   logic [LINES-1:0] chain_ok;
   logic [LINES-1:0] p2_oh;  // line in P2 from the slot number
-  logic [LINES-1:0] ready_expect;
+  logic [     31:0] p2_drop_count_q;  // P2 picks dropped, read by the testbench
+  logic             p2_drop;
 
-  assign p2_oh = slot_bit(p2_valid && !p2_err, p2_slot);
+  assign p2_oh   = slot_bit(p2_valid && !p2_err, p2_slot);
+  assign p2_drop = p2_go && !p2_err && !p2_line;
 
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
       chain_ok[s] = single_q[s] ? (nonempty_q[s] && head_q[s] == tail_q[s])
                                 : (!nonempty_q[s] || head_q[s] != tail_q[s]);
-      ready_expect[s] = nonempty_q[s] && open_q_i[s]
-          && !(p2_oh[s] && (single_q[s] || fill_pending_q_i[s] || forced_q_i[s]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_drop_count_q <= '0;
+    end else if (p2_drop) begin
+      p2_drop_count_q <= p2_drop_count_q + 32'd1;
     end
   end
 
   `AMU_ASSERT(ChainHeadTail, &chain_ok)
   `AMU_ASSERT(ErrChainHeadTail, !err_single_q || (err_nonempty_q && err_head_q == err_tail_q))
-  `AMU_ASSERT(ReadyMatchesRecords, ready_q == ready_expect)
   `AMU_ASSERT(P2OneHot, p2_oh_q == p2_oh)
+  `AMU_ASSERT(ReadyHasChain, (u_issue_pick.ready_q & ~nonempty_q) == '0)
+  `AMU_ASSERT(P2LineHasChain, p2_valid && !p2_err |-> nonempty_q[p2_slot])
+  `AMU_ASSERT(BypassNotLast, repick |-> !(|taken))
+  `AMU_ASSERT(DroppedOpStaysHead, p2_drop |=> head_q[$past(p2_slot)] == $past(p2_head_q))
+  `AMU_ASSERT(DroppedOpPickedFirst, p2_drop && (|(next_p2_oh & p2_oh_q)) |=> p2_head_q == $past
+                                    (p2_head_q))
+  `AMU_ASSERT(FillHeadNotDropped, p2_go && !p2_err && p2_fill |-> p2_line)
+  `AMU_ASSERT(ForcedNotDroppedForClose,
+              p2_go && !p2_err && (|(p2_oh_q & forced_q_i)) && !p2_hazard |-> p2_line)
+  `AMU_ASSERT(OneFillPerSlot, $onehot0(fill_match))
+  `AMU_ASSERT(FillHeadHasBuffer, p2_line && p2_fill |-> (|fill_match))
   `AMU_ASSERT(ErrReadyMatchesRecords,
               err_ready_q == (err_nonempty_q && !(p2_valid && p2_err && err_single_q)))
   `AMU_ASSERT(P2HeadIsLineHead,
               p2_valid && !p2_err |-> nonempty_q[p2_slot] && p2_head_q == head_q[p2_slot])
   `AMU_ASSERT(P2HeadIsErrHead, p2_valid && p2_err |-> err_nonempty_q && p2_head_q == err_head_q)
-  `AMU_ASSERT(PopNonEmpty, p2_line |-> nonempty_q[p2_slot])
   `AMU_ASSERT(PopErrNonEmpty, p2_go && p2_err |-> err_nonempty_q)
   `AMU_ASSERT(OneIssue, !(p2_valid && i2_fast))
   `AMU_ASSERT(NoIssueInHold, hold_i |-> !issue_o.valid)
@@ -534,6 +568,8 @@ module amu_line_chain
 
   `AMU_COVER(AppendMeetsLastPop, |(pop_oh_o & add_oh_i & single_q))
   `AMU_COVER(SameLinePickedTwice, p2_line && pick_oh[p2_slot])
+  `AMU_COVER(DroppedLinePickedAgain, p2_drop && pick_oh[p2_slot])
+  `AMU_COVER(ClosedPickDropped, p2_drop && closed_q_i[p2_slot] && !p2_hazard)
   `AMU_COVER(HoldWithLineInP2, hold_i && p2_valid && !p2_err)
   `AMU_COVER(HoldWithLoneErrWaiting, hold_i && p2_valid && !p2_err && err_single_q)
 `endif

@@ -80,16 +80,23 @@ module amu_line_dir
     return valid ? (LINES)'(1) << idx : '0;
   endfunction
 
-  // Log-depth search for the lowest set bit.
+  // Lowest set bit, by a tree of any-bits and a top-down enable.
   function automatic logic [LINES-1:0] first_one(input logic [LINES-1:0] vec);
-    logic [LINES-1:0] below;
-    below = vec;
-    for (int shift = 1; shift < LINES; shift = shift * 2) begin
-      below = below | (below << shift);
+    logic [2*LINES-1:1] any;
+    logic [2*LINES-1:1] enable;
+    for (int k = 0; k < LINES; k++) begin
+      any[LINES+k] = vec[k];
     end
-    return vec & ~(below << 1);
+    for (int k = LINES - 1; k >= 1; k--) begin
+      any[k] = any[2*k] | any[2*k+1];
+    end
+    enable[1] = 1'b1;
+    for (int k = 1; k < LINES; k++) begin
+      enable[2*k]   = enable[k];
+      enable[2*k+1] = enable[k] & !any[2*k];
+    end
+    return vec & enable[2*LINES-1:LINES];
   endfunction
-
 
   function automatic logic is_held(input amu_line_state_e state);
     return (state == LINE_UNIQUE_CLEAN) || (state == LINE_UNIQUE_DIRTY);
@@ -98,13 +105,6 @@ module amu_line_dir
   // LINE RECORDS
   amu_line_state_e state_q[LINES];
   amu_line_state_e state_d[LINES];
-  amu_line_state_e state_kept[LINES];  // state_d without the snoop release
-  logic [LINES-1:0] fill_sent_kept;
-  logic [LINES-1:0] closed_kept;
-  logic [LINES-1:0] forced_kept;
-  line_addr_t [LINES-1:0] tag_q;
-  fill_idx_t fill_idx_q[LINES];
-  fill_idx_t fill_idx_d[LINES];
   logic [LINES-1:0] use_q;
   logic [LINES-1:0] use_d;
   logic [LINES-1:0] closed_q;  // a snoop closed the line
@@ -125,6 +125,10 @@ module amu_line_dir
   slot_idx_t alloc_slot_d;
   count_t spare_q;  // Invalid plus Evicting slots
   count_t spare_d;
+  count_t held_count_q;  // UniqueClean plus UniqueDirty slots
+  count_t held_count_d;
+  logic release_q;  // the release of the cycle before, for the counts
+  slot_idx_t release_slot_q;
   logic refetch_valid_q;
   logic refetch_valid_d;
   slot_idx_t refetch_slot_q;
@@ -142,12 +146,9 @@ module amu_line_dir
   logic line_issue_maybe;  // a line op in P2 or I2 may issue
   logic [STAGES-1:0] stage_valid;
   slot_t stage_slot[STAGES];
-  logic [LINES-1:0] inflight;  // line op in E1 to E5
-  logic [LINES-1:0] inflight_early;  // line op in E1 to E4
   logic hold;  // no issue this cycle, so E1 is free for a snoop read next cycle
 
   logic busy_q;
-  logic held_q;
 
   // SNOOP TRACKERS
   logic snp_pin_valid;
@@ -163,6 +164,8 @@ module amu_line_dir
   logic [LINES-1:0] close_oh;
   logic [LINES-1:0] force_oh;
   logic [LINES-1:0] release_oh;
+  logic [LINES-1:0] classify_oh;
+  logic snoop_first;  // the classify loads the first bit of its line
 
   // I1 CAM SEARCH
   // A snoop takes the search port ahead of the request in I1, which waits.
@@ -201,6 +204,7 @@ module amu_line_dir
   logic [LINES-1:0] i2_res_oh;
   logic [LINES-1:0] i1_oh;
   logic [LINES-1:0] i2_pin;
+  logic [LINES-1:0] alloc_oh;
 
   assign cam_key = snp_lookup_i.valid ? snp_lookup_i.line_addr : dec_req_i.line_addr;
 
@@ -208,9 +212,20 @@ module amu_line_dir
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
       line_valid[s] = (state_q[s] != LINE_INVALID) && !failed_q[s];
-      cam_hit[s] = line_valid[s] && (tag_q[s] == cam_key);
     end
   end
+
+  amu_tag_cam #(
+      .LINES(LINES)
+  ) u_tag_cam (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .key_i       (cam_key),
+      .valid_i     (line_valid),
+      .hit_o       (cam_hit),
+      .write_oh_i  (alloc_oh),
+      .write_line_i(i2_line_q)
+  );
 
   assign cam_slot = slot_idx_t'(onehot_to_slot(amu_pkg::LINES'(cam_hit)));
 
@@ -294,7 +309,6 @@ module amu_line_dir
 
 
   // Events of this cycle
-  logic [LINES-1:0] alloc_oh;
   logic [LINES-1:0] append_oh;
   logic [LINES-1:0] touch_oh;
   logic [LINES-1:0] grant_oh;
@@ -307,9 +321,7 @@ module amu_line_dir
 
   // CHAINS AND ISSUE
   logic [LINES-1:0] open_q;
-  logic [LINES-1:0] open_d;
   logic [LINES-1:0] fill_pending_q;
-  logic [LINES-1:0] fill_pending_d;
 
   amu_line_chain #(
       .LINES (LINES),
@@ -334,15 +346,15 @@ module amu_line_dir
       .nonempty_d_o      (nonempty_d),
       .hold_i            (hold),
       .open_q_i          (open_q),
-      .open_d_i          (open_d),
       .closed_q_i        (closed_q),
-      .closed_d_i        (closed_d),
       .forced_q_i        (forced_q),
-      .forced_d_i        (forced_d),
       .fill_pending_q_i  (fill_pending_q),
-      .fill_pending_d_i  (fill_pending_d),
       .failed_q_i        (failed_q),
-      .fill_idx_i        (fill_idx_q),
+      .fill_grant_i      (grant_i.valid && !grant_i.error),
+      .fill_grant_slot_i (grant_i.slot),
+      .fill_grant_idx_i  (grant_i.fill_idx),
+      .granted_i         (grant_i.error ? '0 : grant_oh),
+      .snooped_i         (snoop_first ? classify_oh : '0),
       .pop_oh_o          (pop_oh),
       .head_entry_o      (head_entry_o),
       .head_issue_i      (head_issue_i),
@@ -352,9 +364,7 @@ module amu_line_dir
       .line_issue_slot_o (line_issue_slot),
       .line_issue_maybe_o(line_issue_maybe),
       .stage_valid_o     (stage_valid),
-      .stage_slot_o      (stage_slot),
-      .inflight_o        (inflight),
-      .inflight_early_o  (inflight_early)
+      .stage_slot_o      (stage_slot)
   );
 
   // SNOOPS
@@ -387,7 +397,7 @@ module amu_line_dir
       .close_slot_o    (snp_close_slot),
       .release_valid_o (snp_release),
       .release_slot_o  (snp_release_slot),
-      .release_chain_i (nonempty_d[slot_idx_t'(snp_release_slot)]),
+      .chain_i         (nonempty_d),
       .refetch_o       (snp_refetch),
       .refetch_taken_i (snp_refetch_taken),
       .hold_o          (hold),
@@ -401,25 +411,40 @@ module amu_line_dir
       .read_gnt_i      (snp_read_gnt_i)
   );
 
-  assign snp_pin = slot_bit(snp_pin_valid, slot_idx_t'(snp_pin_slot));
-  assign close_oh = slot_bit(snp_close, slot_idx_t'(snp_close_slot));
-  assign force_oh = slot_bit(snp_force, slot_idx_t'(snp_close_slot));
+  // The pin, close and force share the classify slot and one decoder.
+  assign classify_oh = slot_bit(1'b1, slot_idx_t'(snp_pin_slot));
+  assign snp_pin = snp_pin_valid ? classify_oh : '0;
+
+  // A classify that will set the forced op gives its line the first bit at
+  // once, from registers only. A line with an op in flight or one that may
+  // issue now is left to its record, so it wastes no pick.
+  always_comb begin
+    snoop_first = snp_pin_valid && !(line_issue_maybe && line_issue_slot == snp_pin_slot);
+    for (int k = 0; k < STAGES; k++) begin
+      if (stage_valid[k] && stage_slot[k] == snp_pin_slot) begin
+        snoop_first = 1'b0;
+      end
+    end
+  end
+  assign close_oh = snp_close ? classify_oh : '0;
+  assign force_oh = snp_force ? classify_oh : '0;
   assign release_oh = slot_bit(snp_release, slot_idx_t'(snp_release_slot));
 
   assign release_o.valid = snp_release;
   assign release_o.slot = snp_release_slot;
 
   // EVICTOR
+  // A line is not evicted under a request in I2, a chain or a close. The
+  // evictor checks its candidates against the ops in flight itself.
   logic [LINES-1:0] evict_ok;
   logic [LINES-1:0] use_clear;
 
-  // A line is not evicted under a request in I2, an op in flight or a chain.
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
       held[s]  = is_held(state_q[s]);
       dirty[s] = state_q[s] == LINE_UNIQUE_DIRTY;
     end
-    evict_ok = held & ~nonempty_q & ~closed_q & ~inflight & ~i2_pin & ~snp_pin & ~keyed_i;
+    evict_ok = held & ~nonempty_q & ~closed_q & ~i2_pin & ~snp_pin & ~keyed_i;
   end
 
   amu_evictor #(
@@ -429,6 +454,8 @@ module amu_line_dir
       .rst_ni       (rst_ni),
       .run_i        (drain_i || (spare_q < count_t'(EVICT_LOW_WATER))),
       .evict_ok_i   (evict_ok),
+      .stage_valid_i(stage_valid),
+      .stage_slot_i (stage_slot),
       .use_i        (use_q),
       .dirty_i      (dirty),
       .tag_wr_i     (i2_alloc),
@@ -456,9 +483,20 @@ module amu_line_dir
 
   // FAILED LINE RELEASE
   // The last ERR_FETCH op of a failed line leaves E5 with nothing behind it.
+  logic last_in_flight;
+
+  always_comb begin
+    last_in_flight = stage_valid[STAGES-1];
+    for (int k = 0; k < STAGES - 1; k++) begin
+      if (stage_valid[k] && stage_slot[k] == stage_slot[STAGES-1]) begin
+        last_in_flight = 1'b0;
+      end
+    end
+  end
+
   assign cleanup_oh = slot_bit(
-      stage_valid[STAGES-1], slot_idx_t'(stage_slot[STAGES-1])
-  ) & failed_q & ~nonempty_q & ~inflight_early;
+      last_in_flight, slot_idx_t'(stage_slot[STAGES-1])
+  ) & failed_q & ~nonempty_q;
   assign cleanup = |cleanup_oh;
 
   // An Evicting line is never popped, so only an append can fill its chain now.
@@ -469,7 +507,6 @@ module amu_line_dir
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
       state_d[s] = state_q[s];
-      fill_idx_d[s] = fill_idx_q[s];
       failed_d[s] = failed_q[s];
       fill_sent_d[s] = fill_sent_q[s];
       closed_d[s] = closed_q[s] || close_oh[s];
@@ -490,7 +527,6 @@ module amu_line_dir
           failed_d[s] = 1'b1;
         end else begin
           state_d[s] = LINE_FILLING;
-          fill_idx_d[s] = grant_i.fill_idx;
           fill_sent_d[s] = 1'b0;
         end
       end
@@ -526,11 +562,6 @@ module amu_line_dir
         failed_d[s] = 1'b0;
       end
 
-      state_kept[s] = state_d[s];
-      fill_sent_kept[s] = fill_sent_d[s];
-      closed_kept[s] = closed_d[s];
-      forced_kept[s] = forced_d[s];
-
       // The snoop answer gives the line up. Requests that chained on it
       // since the close fetch it again. An op in E5 may still write the slot
       // in this cycle, which is harmless once the line is gone.
@@ -554,27 +585,17 @@ module amu_line_dir
     end
   end
 
-  // A released line never issues, so the release, which is decided late, is
-  // applied last to the state it leaves.
-  always_comb begin
-    for (int s = 0; s < LINES; s++) begin
-      logic fill_kept;
-      fill_kept = (state_kept[s] == LINE_FILLING) && !fill_sent_kept[s];
-      fill_pending_d[s] = fill_kept && !release_oh[s];
-      open_d[s] = (!closed_kept[s] || forced_kept[s] || fill_kept) &&
-          (is_held(state_kept[s]) || fill_kept || failed_d[s]) && !release_oh[s];
-    end
-  end
-
   // SLOT ALLOCATION
   // The next free slot is chosen from the registered states, away from the
   // one I2 may be taking now.
   logic [LINES-1:0] invalid_now;
+  logic [LINES-1:0] refetching;
   logic [LINES-1:0] alloc_cand;
 
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
       invalid_now[s] = state_q[s] == LINE_INVALID;
+      refetching[s]  = state_q[s] == LINE_FETCHING;
     end
     alloc_cand = first_one(invalid_now & ~slot_bit(alloc_avail_q, alloc_slot_q));
     alloc_avail_d = alloc_avail_q;
@@ -585,9 +606,16 @@ module amu_line_dir
     end
   end
 
-  assign spare_d = spare_q + count_t'(evict_o.valid) + count_t'(cleanup)
-      + count_t'(snp_release && !nonempty_d[slot_idx_t'(snp_release_slot)])
+  // COUNTS
+  // The release is decided late, so it counts its slot as free at once and
+  // takes it back a cycle later if a chain left on it made it fetch again.
+  // The count can only run one high for a cycle, which delays an eviction.
+  assign spare_d = spare_q + count_t'(evict_o.valid) + count_t'(cleanup) + count_t'(snp_release)
+      - count_t'(release_q && refetching[release_slot_q])
       - count_t'(i2_alloc) - count_t'(wb_refetch);
+
+  assign held_count_d = held_count_q + count_t'(line_evt_i.valid && line_evt_i.fill)
+      - count_t'(evict_o.valid) - count_t'(snp_release);
 
   assign refetch_valid_d = wb_refetch;
   assign refetch_slot_d = slot_idx_t'(wb_ack_i.slot);
@@ -638,7 +666,6 @@ module amu_line_dir
   // cycle and keeps the snoop release off this path. A line turns busy only
   // under an entry in use or from a held state, so idle never rises early.
   logic             busy_d;
-  logic             held_d;
   logic [LINES-1:0] busy_line;
 
   always_comb begin
@@ -646,15 +673,13 @@ module amu_line_dir
       busy_line[s] = state_q[s] inside {LINE_FETCHING, LINE_FILLING, LINE_EVICTING};
     end
     busy_d = i1_take || (i2_valid_q && !i2_go) || refetch_valid_d || (|busy_line);
-    held_d = |held;
   end
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < LINES; s++) begin
-        state_q[s]    <= LINE_INVALID;
-        fill_idx_q[s] <= '0;
+        state_q[s] <= LINE_INVALID;
       end
       use_q           <= '0;
       closed_q        <= '0;
@@ -665,14 +690,15 @@ module amu_line_dir
       alloc_avail_q   <= 1'b0;
       alloc_slot_q    <= '0;
       spare_q         <= count_t'(LINES);
+      held_count_q    <= '0;
+      release_q       <= 1'b0;
+      release_slot_q  <= '0;
       refetch_valid_q <= 1'b0;
       refetch_slot_q  <= '0;
       busy_q          <= 1'b0;
-      held_q          <= 1'b0;
     end else begin
       for (int s = 0; s < LINES; s++) begin
-        state_q[s]    <= state_d[s];
-        fill_idx_q[s] <= fill_idx_d[s];
+        state_q[s] <= state_d[s];
       end
       use_q           <= use_d;
       closed_q        <= closed_d;
@@ -683,26 +709,17 @@ module amu_line_dir
       alloc_avail_q   <= alloc_avail_d;
       alloc_slot_q    <= alloc_slot_d;
       spare_q         <= spare_d;
+      held_count_q    <= held_count_d;
+      release_q       <= snp_release;
+      release_slot_q  <= slot_idx_t'(snp_release_slot);
       refetch_valid_q <= refetch_valid_d;
       refetch_slot_q  <= refetch_slot_d;
       busy_q          <= busy_d;
-      held_q          <= held_d;
     end
   end
 
   assign busy_o = busy_q;
-  assign held_o = held_q;
-
-  // Tags are qualified by the line state and are not reset. They are a packed
-  // vector written by a decoded enable, so that synthesis keeps them in flops
-  // for the CAM rather than inferring a memory.
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < LINES; s++) begin
-      if (alloc_oh[s]) begin
-        tag_q[s] <= i2_line_q;
-      end
-    end
-  end
+  assign held_o = held_count_q != '0;
 
 
   // ASSERTIONS
@@ -716,6 +733,8 @@ module amu_line_dir
   logic                  release_closed;
   logic                  release_held;
   count_t                spare_count;
+  count_t                held_total;
+  logic      [LINES-1:0] inflight;  // line op in E1 to E5
 
   assign release_idx = slot_idx_t'(snp_release_slot);
   assign issue_idx = slot_idx_t'(issue_o.slot);
@@ -724,14 +743,22 @@ module amu_line_dir
 
   always_comb begin
     spare_count = '0;
+    held_total = '0;
     wb_pending_match = '0;
+    inflight = '0;
+    for (int k = 0; k < STAGES; k++) begin
+      inflight = inflight | slot_bit(stage_valid[k], slot_idx_t'(stage_slot[k]));
+    end
     for (int s = 0; s < LINES; s++) begin
       fetching_has_chain[s] = (state_q[s] != LINE_FETCHING) || failed_q[s] || nonempty_q[s];
       fail_only_fetching[s] = !failed_q[s] || (state_q[s] == LINE_FETCHING);
-      wb_pending_match[s] = (state_q[s] == LINE_EVICTING) && (tag_q[s] == fetch_o.line_addr);
+      wb_pending_match[s] = (state_q[s] == LINE_EVICTING) && (u_tag_cam.tag_q[s] == fetch_o.line_addr);
       closed_held[s] = !closed_q[s] || held[s] || state_q[s] == LINE_FILLING;
       if (state_q[s] == LINE_INVALID || state_q[s] == LINE_EVICTING) begin
         spare_count = spare_count + count_t'(1);
+      end
+      if (held[s]) begin
+        held_total = held_total + count_t'(1);
       end
     end
   end
@@ -750,7 +777,8 @@ module amu_line_dir
   `AMU_ASSERT(FetchingHasChain, &fetching_has_chain)
   `AMU_ASSERT(FailedOnlyFetching, &fail_only_fetching)
   `AMU_ASSERT(FailedAppendNotCleaned, i2_append && failed_q[i2_slot_q] |-> !cleanup_oh[i2_slot_q])
-  `AMU_ASSERT(SpareCount, spare_q == spare_count)
+  `AMU_ASSERT(SpareCount,
+              spare_q - count_t'(release_q && refetching[release_slot_q]) == spare_count)
   `AMU_ASSERT(AllocSlotInvalid, alloc_avail_q |-> state_q[alloc_slot_q] == LINE_INVALID)
   `AMU_ASSERT(IssueToHeldLine,
               line_issue && issue_o.status == ST_OK |-> held[issue_idx] || issue_o.fill)
@@ -760,12 +788,13 @@ module amu_line_dir
   `AMU_ASSERT(EvictHeldIdle, evict_o.valid |-> evict_ok[slot_idx_t'(evict_o.slot)])
   `AMU_ASSERT(EvictNotPinned, evict_o.valid |-> !i2_pin[slot_idx_t'(evict_o.slot)])
   `AMU_ASSERT(EvictNotInFlight, evict_o.valid |-> !inflight[slot_idx_t'(evict_o.slot)])
+  `AMU_ASSERT(HeldCount, held_count_q == held_total)
   `AMU_ASSERT(EvictWhenReady, evict_o.valid |-> evict_ready_i)
   `AMU_ASSERT(
       GrantToFetching,
       grant_i.valid |-> state_q[slot_idx_t'(grant_i.slot)] == LINE_FETCHING && !failed_q[slot_idx_t'(grant_i.slot)])
   `AMU_ASSERT(GrantLineIsTag,
-              grant_i.valid |-> grant_i.line_addr == tag_q[slot_idx_t'(grant_i.slot)])
+              grant_i.valid |-> grant_i.line_addr == u_tag_cam.tag_q[slot_idx_t'(grant_i.slot)])
   `AMU_ASSERT(WbAckToEvicting,
               wb_ack_i.valid |-> state_q[slot_idx_t'(wb_ack_i.slot)] == LINE_EVICTING)
   `AMU_ASSERT(
@@ -775,9 +804,9 @@ module amu_line_dir
               line_evt_i.valid && !line_evt_i.fill |-> held[slot_idx_t'(line_evt_i.slot)])
   `AMU_ASSERT(NoFetchDuringWriteBack, fetch_o.valid |-> !(|wb_pending_match))
   `AMU_ASSERT(RefetchMatchesChain, wb_refetch == |(wb_oh & nonempty_d))
-  `AMU_ASSERT(RefetchLineIsTag, refetch_valid_q |-> refetch_line == tag_q[refetch_slot_q])
+  `AMU_ASSERT(RefetchLineIsTag, refetch_valid_q |-> refetch_line == u_tag_cam.tag_q[refetch_slot_q])
   `AMU_ASSERT(EvictLineIsTag,
-              evict_o.valid |-> evict_o.line_addr == tag_q[slot_idx_t'(evict_o.slot)])
+              evict_o.valid |-> evict_o.line_addr == u_tag_cam.tag_q[slot_idx_t'(evict_o.slot)])
   `AMU_ASSERT(RefetchIsFetching, refetch_valid_q |-> state_q[refetch_slot_q] == LINE_FETCHING)
   `AMU_ASSERT(SnoopRefetchIsFetching,
               snp_refetch.valid |-> state_q[slot_idx_t'(snp_refetch.slot)] == LINE_FETCHING)

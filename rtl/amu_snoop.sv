@@ -36,7 +36,7 @@ module amu_snoop
     output slot_t close_slot_o,
     output logic release_valid_o,  // invalidate, or refetch a chain
     output slot_t release_slot_o,
-    input logic release_chain_i,
+    input logic [LINES-1:0] chain_i,  // chain left on the line after this cycle
     output amu_fetch_req_t refetch_o,
     input logic refetch_taken_i,
     output logic hold_o,  // no issue, E1 is free next cycle
@@ -322,6 +322,16 @@ module amu_snoop
   assign refetch_o.line_addr = line_q[refetch_idx];
 
   // PHASES
+  // Each tracker reads the chain bit of its own slot, so the release does not
+  // select it late in the cycle.
+  logic [TRACKERS-1:0] tracker_chain;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      tracker_chain[t] = chain_i[slot_idx_t'(slot_q[t])];
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
       phase_d[t] = phase_q[t];
@@ -342,7 +352,7 @@ module amu_snoop
       if (pick[t]) begin
         if (ready_data[t]) begin
           phase_d[t] = SNP_READ;
-        end else if (ready_owned[t] && release_chain_i) begin
+        end else if (ready_owned[t] && tracker_chain[t]) begin
           phase_d[t] = SNP_REFETCH;
         end else begin
           phase_d[t] = SNP_FREE;
@@ -352,7 +362,7 @@ module amu_snoop
         phase_d[t] = SNP_SENT;
       end
       if (phase_q[t] == SNP_SENT) begin
-        phase_d[t] = (owned_q[t] && release_chain_i) ? SNP_REFETCH : SNP_FREE;
+        phase_d[t] = (owned_q[t] && tracker_chain[t]) ? SNP_REFETCH : SNP_FREE;
       end
       if (refetch_taken_i && refetch_idx == tracker_t'(t)) begin
         phase_d[t] = SNP_FREE;
@@ -516,7 +526,7 @@ module amu_snoop
       SnoopDrainsForDroppedIssue,
       cls_valid && cls_closable && cls_maybe && !cls_force_early && !(issue_valid_i && issue_slot_i == cls_slot))
   `AMU_COVER(SnoopFillingClosed, close_valid_o && cls_state == LINE_FILLING)
-  `AMU_COVER(SnoopReleaseRefetch, release_valid_o && release_chain_i)
+  `AMU_COVER(SnoopReleaseRefetch, release_valid_o && chain_i[slot_idx_t'(release_slot_o)])
   `AMU_COVER(SnoopHold, hold_o)
   `AMU_COVER(SnoopTwoReadsQueued,
              read_valid_q && ready[0] && ready_data[0] && phase_q[0] == SNP_ANSWER)
