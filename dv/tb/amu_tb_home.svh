@@ -178,6 +178,7 @@ class amu_home_model;
   amu_snp_plan_t snp_plan[$];
   line_addr_t snp_q[$];  // sent once the line is held and acknowledged
   int unsigned snoop_on_ack[line_addr_t];  // one snoop this many cycles after the next GrantAck
+  int unsigned snoop_on_grant[line_addr_t];  // one snoop this many cycles after the next Grant
   amu_stale_t stale[line_addr_t];
   line_addr_t unused_base;  // lines no test uses, for snoops of lines never fetched
   bit unused_valid;
@@ -221,6 +222,7 @@ class amu_home_model;
   amu_home_line_e snp_sent_state[line_addr_t];
   amu_srsp_kind_e snp_answer[line_addr_t];
   int unsigned snp_answer_cycle[line_addr_t];
+  bit [LINE_W-1:0] snp_answer_data[line_addr_t];
   int unsigned stale_count;  // WriteBack or Evict dropped after our snoop answer
   int unsigned wb_during_snoop;  // WriteBack or Evict taken while its snoop was unanswered
   int unsigned wback_held;  // cycles a ready WbAck waited for a snoop answer
@@ -412,7 +414,14 @@ class amu_home_model;
             error_cycle[msg.line] = cycle;
             grant_error_count++;
             model.on_grant_error(msg.line, cycle);
-          end else model.on_grant(msg.line, cycle);
+          end else begin
+            model.on_grant(msg.line, cycle);
+            // Planned from the Grant, and sent no earlier than the cycle after our GrantAck.
+            if (snoop_on_grant.exists(msg.line)) begin
+              snoop_at(msg.line, cycle + snoop_on_grant[msg.line], SNP_HELD, 1'b0);
+              snoop_on_grant.delete(msg.line);
+            end
+          end
         end
       end
     end
@@ -648,6 +657,7 @@ class amu_home_model;
     foreach (snp_out[l]) model.on_snoop_answered(l);
     snp_out.delete();
     snoop_on_ack.delete();
+    snoop_on_grant.delete();
     stale.delete();
     ack_wait.delete();
     line_state.delete();
@@ -849,6 +859,7 @@ class amu_home_model;
     snoop_answers[srsp.kind]++;
     snp_answer[line] = srsp.kind;
     snp_answer_cycle[line] = cycle;
+    snp_answer_data[line] = srsp.data;
     case (state_of(
         line
     ))

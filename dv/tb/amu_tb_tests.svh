@@ -345,6 +345,7 @@ class amu_tb_tests;
 
   `include "amu_tb_tests_fp.svh"
   `include "amu_tb_tests_issue.svh"
+  `include "amu_tb_tests_close.svh"
   `include "amu_tb_tests_sync.svh"
 
   `include "amu_tb_tests_power.svh"
@@ -409,6 +410,13 @@ class amu_tb_tests;
       "same_line_fp_lanes": test_same_line_fp_lanes();
       "issue_hold_error_waiting": test_issue_hold_error_waiting();
       "fp_hold_other_line": test_fp_hold_other_line();
+      "close_stream_sweep": test_close_stream_sweep();
+      "close_fp_hold": test_close_fp_hold();
+      "close_after_grant": test_close_after_grant();
+      "close_small_random": test_close_small_random();
+      "close_one_entry": test_close_one_entry();
+      "close_snoop_contended": test_close_snoop_contended();
+      "close_idle_status": test_close_idle_status();
       "barrier_basic": test_barrier_basic();
       "barrier_generation_wrap": test_barrier_generation_wrap();
       "barrier_setup_race": test_barrier_setup_race();
