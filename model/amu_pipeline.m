@@ -314,7 +314,9 @@ rule "clock"
   -- An FP add holds the next op of its line while it is in E1 or E2. Only
   -- the E1 case is modelled, which is enough for a drop and a second pick of
   -- the same line in one cycle.
-  (!fp_hold | (p.p2_valid & in_stage(p.e1, p.p2_slot))) &
+  (!fp_hold | (p.p2_valid & in_stage(p.e1, p.p2_slot) &
+               p.lines[p.p2_slot].snoop = SN_NONE &
+               (p.lines[p.p2_slot].state = L_CLEAN | p.lines[p.p2_slot].state = L_DIRTY))) &
   (env != ENV_WB_ACK | (p.home[env_addr].wb = WB_SENT & !p.home[env_addr].snooped))
 ==>
 var

@@ -101,39 +101,35 @@ module amu_issue_pick
   end
 
   // PICK
-  // The error chain takes the top position of the round robin. The six
-  // searches run side by side. The round robin serves lines that are not
-  // deferred first.
+  // The error chain takes the top position of the round robin. The round
+  // robin serves lines that are not deferred first, so it runs over those
+  // when there are any and over every ready line otherwise.
   logic [N-1:0] request;
   logic [N-1:0] preferred;
+  logic [N-1:0] candidates;
   logic [N-1:0] above_q;  // positions after the last round-robin pick
   logic [N-1:0] above_d;
   logic [N-1:0] masked;
-  logic [N-1:0] masked_preferred;
   logic [N-1:0] first_vec;
   logic [N-1:0] fill_vec;
   logic [N-1:0] first_pick;
   logic [N-1:0] fill_pick;
-  logic [N-1:0] masked_preferred_pick;
-  logic [N-1:0] preferred_pick;
   logic [N-1:0] masked_pick;
-  logic [N-1:0] request_pick;
+  logic [N-1:0] candidate_pick;
   logic [N-1:0] pick;
   logic         round_robin;
 
   assign request = {err_ready_i, ready_q & ~taken_i};
   assign preferred = request & ~{1'b0, defer_i};
-  assign masked = request & above_q;
-  assign masked_preferred = preferred & above_q;
+  assign candidates = (|preferred) ? preferred : request;
+  assign masked = candidates & above_q;
   assign first_vec = {1'b0, first_q & ~taken_i};
   assign fill_vec = {1'b0, fill_ready_q & ~taken_i};
 
   assign first_pick = lowest_one(first_vec);
   assign fill_pick = lowest_one(fill_vec);
-  assign masked_preferred_pick = lowest_one(masked_preferred);
-  assign preferred_pick = lowest_one(preferred);
   assign masked_pick = lowest_one(masked);
-  assign request_pick = lowest_one(request);
+  assign candidate_pick = lowest_one(candidates);
 
   always_comb begin
     round_robin = 1'b1;
@@ -143,14 +139,10 @@ module amu_issue_pick
     end else if (|fill_vec) begin
       pick = fill_pick;
       round_robin = 1'b0;
-    end else if (|masked_preferred) begin
-      pick = masked_preferred_pick;
-    end else if (|preferred) begin
-      pick = preferred_pick;
     end else if (|masked) begin
       pick = masked_pick;
     end else begin
-      pick = request_pick;
+      pick = candidate_pick;
     end
   end
 
