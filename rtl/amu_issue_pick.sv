@@ -102,11 +102,10 @@ module amu_issue_pick
 
   // PICK
   // The error chain takes the top position of the round robin. The round
-  // robin serves lines that are not deferred first, so it runs over those
-  // when there are any and over every ready line otherwise.
+  // robin serves lines that are not deferred first. At most one line is
+  // deferred, so when no other line is ready it is taken without a search.
   logic [N-1:0] request;
   logic [N-1:0] preferred;
-  logic [N-1:0] candidates;
   logic [N-1:0] above_q;  // positions after the last round-robin pick
   logic [N-1:0] above_d;
   logic [N-1:0] masked;
@@ -115,21 +114,20 @@ module amu_issue_pick
   logic [N-1:0] first_pick;
   logic [N-1:0] fill_pick;
   logic [N-1:0] masked_pick;
-  logic [N-1:0] candidate_pick;
+  logic [N-1:0] preferred_pick;
   logic [N-1:0] pick;
   logic         round_robin;
 
   assign request = {err_ready_i, ready_q & ~taken_i};
   assign preferred = request & ~{1'b0, defer_i};
-  assign candidates = (|preferred) ? preferred : request;
-  assign masked = candidates & above_q;
+  assign masked = preferred & above_q;
   assign first_vec = {1'b0, first_q & ~taken_i};
   assign fill_vec = {1'b0, fill_ready_q & ~taken_i};
 
   assign first_pick = lowest_one(first_vec);
   assign fill_pick = lowest_one(fill_vec);
   assign masked_pick = lowest_one(masked);
-  assign candidate_pick = lowest_one(candidates);
+  assign preferred_pick = lowest_one(preferred);
 
   always_comb begin
     round_robin = 1'b1;
@@ -141,8 +139,10 @@ module amu_issue_pick
       round_robin = 1'b0;
     end else if (|masked) begin
       pick = masked_pick;
+    end else if (|preferred) begin
+      pick = preferred_pick;
     end else begin
-      pick = candidate_pick;
+      pick = request;
     end
   end
 
@@ -168,6 +168,7 @@ module amu_issue_pick
 
   // ASSERTIONS
   `AMU_ASSERT(PickOneHot, $onehot0(pick))
+  `AMU_ASSERT(OneDeferred, $onehot0(defer_i))
   `AMU_ASSERT(PickIsReady, (pick & ~request) == '0)
   `AMU_ASSERT(PickNotTaken, (pick_oh_o & taken_i) == '0)
   `AMU_ASSERT(FillIsReady, (fill_ready_q & ~ready_q) == '0)
