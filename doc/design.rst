@@ -98,15 +98,47 @@ Issue and pipeline
 A request that hits a held line with an empty chain, and finds E1 free,
 issues straight from I2 without touching the payload RAM. This fast path sets
 the hit latency. Every other request appends to its line's chain and issues
-from the table in two stages. P1 picks a line from the registered ready
-vector (fills and snooped lines first, then round robin) and registers the
-line's head entry with the pick, so P2 starts its table read from a flop. P2
-drives the issue and advances the head. A line picked in two consecutive
-cycles takes the next entry read in that cycle, so one line can issue every
-cycle. P2 has priority for E1, and the fast path issues only in a cycle in
-which P2 does not. The chains, the side chain, P2 and the shadow of E1 to E5
-are in amu_line_chain, and the CAM, intake, line states, allocation and
-fetch stay in amu_line_dir.
+from the table in two stages. P1 picks a line from the registered pick bits
+(fills and snooped lines first, then round robin) and registers the line's
+head entry with the pick, so P2 starts its table read from a flop. P2 drives
+the issue and advances the head. P2 has priority for E1, and the fast path
+issues only in a cycle in which P2 does not.
+
+The line records take every event in the cycle it happens, so I2, the snoop
+lookup, the evictor and the Grant and WbAck logic read them current. The pick
+bits (ready, fill-ready and snoop-first, one of each per line) are loaded at
+the end of each cycle from the records of that cycle, so they lag the records
+by one cycle and no event decided in a cycle reaches them in that cycle. Two
+events that come from registers load their line's bits at once: a Grant sets
+fill-ready, and a snoop in its classify cycle sets snoop-first when its line
+has nothing in flight and no op in P2 or I2. The fill head and the forced op
+are therefore picked in the cycle they were before the bits lagged, and the
+snoop bound is unchanged.
+
+Because the pick may see a line one cycle late, P2 checks the picked line's
+record again. It issues only when the chain is not empty and the line may
+issue (held or failed and not closed, or closed with its forced op or fill
+head waiting), no FP add overlaps the op and the snoop hold is off.
+Otherwise it drops the op, which stays at the head of its chain. The fill
+head and the forced op pass a close, and the release waits for them.
+
+- A line picked in two consecutive cycles takes the entry after the P2 op
+  through a bypass, but only when that P2 op issues. After a drop the next
+  P2 op is the line's head, which is the dropped op, so it is picked again
+  first.
+- A line whose P2 op is its last entry, its fill head or its forced op is
+  masked in the pick of that cycle and in the bits loaded at its end. These
+  are the two cycles in which the pick bits cannot yet show the pop, so no
+  pick is spent on a line with nothing left to issue, and the bypass never
+  meets an append to a chain that has just emptied.
+- Picks dropped in P2 are counted in simulation
+  (``u_line_dir.u_line_chain.p2_drop_count_q``). ``cold_line_stream``
+  reports the count.
+
+The ready and pick logic is in amu_issue_pick. The chains, the side chain, P2
+and the shadow of E1 to E5 are in amu_line_chain. The tags are in
+amu_tag_cam, and the intake, line states, counters, allocation and fetch stay
+in amu_line_dir.
 
 Decode errors and barrier ops share a side chain. A side-chain op takes the
 fast path only when that chain is empty, so barrier ops reach the sync engine
@@ -227,10 +259,12 @@ Line states
      - Invalid on WbAck, or Fetching when its chain is not empty
 
 Beside the state each record has a pin (matched in I1 or I2), a closed flag
-(set by a snoop lookup), a use bit for the clock sweep, the chain head and
-tail, a count of ops in flight and a monitor key flag.
+(set by a snoop lookup), a forced flag, a fill-sent flag, a use bit for the
+clock sweep, the chain head and tail and a monitor key flag. Ops in flight
+are not counted per line. The shadow of E1 to E5 keeps their slots, and the
+few readers that need them compare slots.
 
-- A line is ready when it is Filling with its fill not yet issued, or held
+- A line may issue when it is Filling with its fill not yet issued, or held
   with data in the store, its chain is not empty and no snoop has closed it
   (a closed line only issues the one op the snoop lets through).
 - A line is written only while Filling, UniqueClean or UniqueDirty.
@@ -247,6 +281,114 @@ tail, a count of ops in flight and a monitor key flag.
   by slot. The evictor reads its candidate's tag when the sweep picks it, and
   every WbAck reads its line's tag a cycle ahead of the refetch. A tag is only
   written when an Invalid slot is allocated, so neither copy is ever stale.
+- Only the fill head needs its fill buffer number, so each of the 8 buffers
+  keeps the slot it was granted to until its head issues, and P2 finds the
+  buffer by comparing slots.
+
+Counts over all lines are counters moved by the events, never sums over the
+records:
+
+- Invalid plus Evicting slots, for the evictor's low-water mark. A snoop
+  release is decided late in its cycle, so it counts its slot as free at once
+  and takes it back a cycle later if a chain left on it made the slot fetch
+  again. The count can run one high for a cycle, which can only delay an
+  eviction.
+- Held lines (UniqueClean and UniqueDirty), for the drain. The idle status
+  and the clock gate's work term use the directory's busy bit instead, which
+  is registered from the Fetching, Filling and Evicting states.
+
+Line directory area
+~~~~~~~~~~~~~~~~~~~
+
+The figures below come from synthesizing the line directory alone from the
+same config and SDC (``make synth DESIGN_NAME=amu_line_dir
+DESIGN_NICKNAME=amu_line_dir VERILOG_TOP_PARAMS="FP_EN 1"``), before and
+after the issue stage change. Each module is mapped on its own, so the
+figures are per structure. Before the change the tags and the line records
+were one module. Area includes the RAM macros of the tag copies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 10 10 10 10
+
+   * - structure
+     - module
+     - cells before
+     - cells after
+     - um2 before
+     - um2 after
+   * - tag CAM
+     - amu_tag_cam
+     - 94,548 (both)
+     - 68,338
+     - 12,789 (both)
+     - 9,266
+   * - line records, intake, counters
+     - amu_line_dir
+     -
+     - 31,719
+     -
+     - 3,516
+   * - chains and P2
+     - amu_line_chain
+     - 39,309
+     - 32,842
+     - 5,071
+     - 4,441
+   * - ready and pick
+     - amu_issue_pick
+     - 17,886
+     - 16,785
+     - 1,670
+     - 1,823
+   * - evictor
+     - amu_evictor and its tag RAM
+     - 2,581
+     - 3,318
+     - 812
+     - 876
+   * - snoop trackers
+     - amu_snoop
+     - 15,607
+     - 17,345
+     - 1,545
+     - 1,703
+   * - refetch tag RAM
+     - amu_ram_1r1w
+     - 149
+     - 149
+     - 563
+     - 563
+   * - total
+     -
+     - 170,080
+     - 170,496
+     - 22,450
+     - 22,188
+
+What was cut:
+
+- The fill buffer number per line (256 x 3 flops and a 256-way read in P2)
+  is gone. Only the fill head needs it, so each of the 8 buffers keeps its
+  slot and P2 compares slots.
+- The five per-line decoders of the ops in E1 to E5 are gone. The evictor
+  compares the slots of its window and its candidate, and the failed-line
+  cleanup compares the E5 slot with E1 to E4.
+- The pin, close and force of a snoop share one decoder, and the tags are
+  written through the allocation decoder of the records.
+- The free-slot search and the pick searches are trees instead of prefix
+  networks, and the round robin needs two searches instead of four, because
+  at most one line is deferred behind an FP add.
+- The pick bits (768 flops) moved from the chains into the pick module.
+
+The cells hardly moved and the area fell by about 1 %. The tag CAM is most
+of the unit. Its 256 tags of 42 bits are flops with a write enable and a
+compare each, and mapped alone it takes about six cells per bit, because the
+area script prefers NAND and NOR pairs to XOR cells. The architecture keeps
+it fully associative in flops. The chains keep a head and a tail per line,
+which the pick, P2 and I2 read for different lines in the same cycle, so
+they stay in flops with a read multiplexer each. The snoop trackers gained a
+chain-bit read per tracker, which keeps the release off the late slot select.
 
 Coherent requester
 ------------------
@@ -695,7 +837,10 @@ Budgets
        read port refused up to 4, read 1, answer on the port 2. Each of the
        three other snoop trackers can cost one pick or read cycle, 3 in all,
        and up to three answers ahead of ours cost 2 cycles each, 6 in all.
-       ``snoop_bound`` measured 16 (``make test``).
+       The fill head and the forced op are picked from their Grant and
+       classify events, so the lagging pick bits add nothing to this.
+       ``snoop_bound`` measured 17 on the default build (``make test``).
+       The design before the change also reached 17 on another seed.
 
 Busy lines are bounded by the 128 entries plus the 40 lines in writeback, so
 with 256 lines there is always a line the evictor can take.

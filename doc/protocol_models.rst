@@ -187,9 +187,15 @@ Every register holds what the architecture gives it:
   I2 (re-read of the line record, entry allocation, miss allocation, append
   or fast path).
 * P1 picking from the registered ready vector (fills and snooped lines first,
-  round robin with other lines), P2 reading and advancing the head. A line
-  picked in consecutive cycles gets the head that the previous P2 advanced,
-  which is the head bypass.
+  round robin with other lines). The vector is loaded from the line records
+  of the cycle, so it lags them by a cycle. The pick registers the head entry
+  for P2. A line picked in the cycle its P2 op issues takes the entry after
+  that op (the head bypass), and a line picked in the cycle its P2 op is
+  dropped takes its head again. A line whose P2 op is its last entry, its
+  fill head or its forced op is masked in the pick of that cycle and in the
+  vector loaded at its end.
+* P2 checking the picked line's record of its own cycle and issuing the
+  registered head entry, or dropping the op, which stays at the head.
 * E1 line store read (read-old), E2 forwarding from E3, E4, E5 and the retire
   register and the ALU, E3 response and entry release, E5 write and line
   event.
@@ -205,7 +211,9 @@ Every register holds what the architecture gives it:
 Sizes: 2 line slots, 3 entries, one line address. Other lines are abstracted
 as inputs: a line in the same priority class as ours that P1 serves in turn,
 a fast-path op of another line that takes E1 and the read port, and a snoop
-to another line that takes the CAM port. Values are modulo 2 and sequence
+to another line that takes the CAM port. A further input drops the P2 op in a
+cycle in which an op of the same line is in E1, which stands for the hold
+behind an FP add on the same lanes. Values are modulo 2 and sequence
 numbers modulo 4. Ops with an even sequence number increment the word and the
 others write nothing, so runs hold both clean and dirty lines and two writers
 can be in flight for forwarding.
@@ -276,8 +284,13 @@ by the inputs above. This leaves out:
 * The second line's own fills, releases and victim reads on the read port,
   its entries, and its share in holding issue for a release read.
 * The I2 wait for an Invalid slot, which one address cannot reach.
-* Lanes and words (one word per line), the FP adder and its issue stall, the
+* Lanes and words (one word per line), the FP adder (its issue stall only as
+  the drop input above, and only one cycle after an op of the line), the
   payload RAM, the response sender and response credits.
+* The Grant and the snoop classify loading their line's pick bits in their
+  own cycle, which the RTL does to keep the fill head and the forced op on
+  time. In the model those bits come from the records a cycle later, so the
+  model's snoop bound is the slower case.
 * Fetch slots and Retry (a Grant may arrive in any cycle after the fetch
   starts), writeback ids and WB and SRSP credits (always available).
 * Grant with error, wait-on-address monitor keys and the APB drain.
@@ -393,6 +406,15 @@ D13. Grant with error in the line directory
    append and fail, and later requests miss and fetch the line again in a new
    slot. This gives the order-free window after the Grant beat.
 
+D14. Head bypass and pick mask
+   The pick registers the head entry for P2. A line picked in the cycle in
+   which its P2 op issues takes the entry after that op, and a line picked in
+   the cycle in which its P2 op is dropped takes its head, the dropped op,
+   again. A line whose P2 op is its last entry, its fill head or its forced
+   op is not picked in that cycle or in the next, because the ready vector
+   cannot show the pop until the cycle after. P2 also checks that the chain
+   is not empty.
+
 Counterexamples and tests
 -------------------------
 
@@ -473,6 +495,22 @@ the top-level testbench must have.
        at each offset from 3 cycles before to 3 cycles after the snoop answer
        (or the WbAck) of L. Expect the request answered after a refetch with
        the right old value.
+   * - ``PICK_MASK`` (pipeline)
+     - A line with one op is picked while that op is in P2, or a Filling
+       line is picked while its fill head is in P2. P2 then finds the chain
+       empty and has no entry to issue. With a stale head instead, the op
+       would issue twice.
+     - the two-cycle pick mask, and P2 checks that the chain is not empty
+     - ``append_meets_last_issue`` and ``cold_line_stream`` with the
+       assertions ``P2LineHasChain``, ``ReadyHasChain`` and ``BypassNotLast``
+   * - ``BYPASS_AFTER_ISSUE`` (pipeline)
+     - The P2 op of line L is dropped behind an FP add while L is picked
+       again. The bypass hands the next P2 the entry after the dropped one,
+       which issues, and the dropped op is unlinked and never answered.
+     - the bypass only after a P2 op that issued
+     - ``fp_hold_other_line``, ``same_line_fp_lanes`` and the directed test
+       of an op held in P2 behind an FP add with its line picked again,
+       with ``DroppedOpStaysHead`` and ``DroppedOpPickedFirst``
    * - ``HOME_ACK_WAIT`` (protocol)
      - The home acks our WriteBack before its snoop reaches us. We free the
        slot, and the snoop finds a line not held, or a refetch of it.
