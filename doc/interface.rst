@@ -361,10 +361,12 @@ beat spends one. A receiver returns a credit by asserting its credit output
 for one cycle, one credit per cycle at most. There is no ready signal, so the
 request port accepts a flit in every cycle in which the fabric holds a credit.
 
-A request flit sent without a credit breaks this rule. If the ingress FIFO
-has a free entry the flit is taken in as usual. If the FIFO is full the flit
-is dropped, gets no response and sets the PROTOCOL bit of ERR_STATUS, and no
-credit is returned for it.
+A request flit sent without a credit breaks this rule. The unit counts the
+credits the fabric holds (credits handed out and not yet spent), and a flit
+that arrives while that count is zero is dropped, even if the ingress FIFO
+still has a free entry because a freed entry's credit has not been handed
+out yet. A dropped flit gets no response, sets the PROTOCOL bit of
+ERR_STATUS, returns no credit and is never counted as a barrier op.
 
 .. list-table::
    :header-rows: 1
