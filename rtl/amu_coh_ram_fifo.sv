@@ -3,7 +3,8 @@
 
 module amu_coh_ram_fifo #(
     parameter int unsigned DEPTH = 256,
-    parameter type T = logic
+    parameter type T = logic,
+    parameter bit FORCE_MACRO = 1'b0  // RAM macro even for an array small enough for flops
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -21,7 +22,7 @@ module amu_coh_ram_fifo #(
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned HEAD_DEPTH = 2;
-  localparam bit FLOP_ARRAY = DEPTH * RAM_W <= 4096;
+  localparam bit FLOP_ARRAY = !FORCE_MACRO && DEPTH * RAM_W <= 4096;
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;

@@ -37,48 +37,51 @@ module amu_writeback
   } evict_entry_t;
 
   // WRITEBACK IDS
-  logic              [ WB_IDS-1:0] busy_q;
-  logic              [ WB_IDS-1:0] busy_d;
-  logic              [ WB_IDS-1:0] sent_q;
-  logic              [ WB_IDS-1:0] sent_d;
-  logic              [ WB_IDS-1:0] alloc;
-  logic              [ WB_IDS-1:0] sent_set;
-  logic              [ WB_IDS-1:0] ack_select;
-  logic              [ WB_IDS-1:0] acked;
-  slot_t             [ WB_IDS-1:0] slot_q;
-  logic              [ WB_IDS-1:0] free_onehot;
-  logic                            free_any;
-  wb_id_t                          free_id;
-  logic                            accept;
+  logic              [WB_IDS-1:0] busy_q;
+  logic              [WB_IDS-1:0] busy_d;
+  logic              [WB_IDS-1:0] sent_q;
+  logic              [WB_IDS-1:0] sent_d;
+  logic              [WB_IDS-1:0] alloc;
+  logic              [WB_IDS-1:0] sent_set;
+  logic                           sent_any;
+  wb_id_t                         sent_id;
+  logic              [WB_IDS-1:0] ack_select;
+  logic              [WB_IDS-1:0] acked;
+  slot_t             [WB_IDS-1:0] slot_q;
+  slot_t                          ack_slot;
+  logic              [WB_IDS-1:0] free_onehot;
+  logic                           free_any;
+  wb_id_t                         free_id;
+  logic                           accept;
 
   // EVICTION QUEUE
-  evict_entry_t                    incoming;
-  evict_entry_t                    queue_head;
-  logic              [COUNT_W-1:0] queue_count;
-  logic                            queue_empty;
-  logic                            queue_push;
-  logic                            queue_pop;
-  logic                            candidate_valid;
-  evict_entry_t                    candidate;
+  evict_entry_t                   incoming;
+  evict_entry_t                   queue_head;
+  logic                           queue_head_valid;
+  logic                           queue_empty;
+  logic                           queue_push;
+  logic                           queue_pop;
+  logic                           candidate_valid;
+  evict_entry_t                   candidate;
 
   // VICTIM READ AND SEND
-  logic                            credit_available;
-  logic                            victim_req_valid_q;
-  slot_t                           victim_req_slot_q;
-  wb_id_t                          victim_req_id_q;
-  line_addr_t                      victim_req_addr_q;
-  logic                            victim_taken;
-  logic                            victim_req_free;
-  logic                            start_victim;
-  logic                            send_evict;
-  logic                            serve;
-  logic                            flight_valid_q;  // victim data arrives this cycle
-  wb_id_t                          flight_id_q;
-  line_addr_t                      flight_addr_q;
-  logic                            wb_load;
-  logic                            wb_valid_q;
-  amu_home_wb_flit_t               wb_flit_q;
-  amu_wb_ack_evt_t                 wb_ack_q;
+  logic                           credit_available;
+  logic                           victim_req_valid_q;
+  slot_t                          victim_req_slot_q;
+  wb_id_t                         victim_req_id_q;
+  line_addr_t                     victim_req_addr_q;
+  logic                           victim_taken;
+  logic                           victim_req_free;
+  logic                           start_victim;
+  logic                           send_evict;
+  logic                           serve;
+  logic                           flight_valid_q;  // victim data arrives this cycle
+  wb_id_t                         flight_id_q;
+  line_addr_t                     flight_addr_q;
+  logic                           wb_load;
+  logic                           wb_valid_q;
+  amu_home_wb_flit_t              wb_flit_q;
+  amu_wb_ack_evt_t                wb_ack_q;
 
   // ALLOCATION
   // The lowest free id is picked one-hot from AND reductions and then
@@ -103,30 +106,35 @@ module amu_writeback
 
   // QUEUE
   // Evictions are served in arrival order, one per cycle. An eviction that
-  // finds the queue empty and can be served at once never enters it.
-  assign queue_empty = queue_count == '0;
+  // finds the queue empty and can be served at once never enters it. The
+  // queue sits in a RAM macro even at sizes that would fit in flops, because
+  // its 40 entries in flops cost more than the macro.
   assign queue_push = accept && !(queue_empty && serve);
   assign queue_pop = !queue_empty && serve;
 
-  amu_coh_fifo #(
-      .DEPTH(WB_IDS),
-      .T    (evict_entry_t)
+  amu_coh_ram_fifo #(
+      .DEPTH      (WB_IDS),
+      .T          (evict_entry_t),
+      .FORCE_MACRO(1'b1)
   ) u_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (queue_push),
-      .push_data_i(incoming),
-      .pop_i      (queue_pop),
-      .head_o     (queue_head),
-      .count_o    (queue_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (queue_push),
+      .push_data_i (incoming),
+      .pop_i       (queue_pop),
+      .head_valid_o(queue_head_valid),
+      .head_o      (queue_head),
+      .empty_o     (queue_empty)
   );
 
+  // An entry still on its way from the RAM to the head holds back the
+  // evictions behind it.
   always_comb begin
     if (queue_empty) begin
       candidate_valid = accept;
       candidate = incoming;
     end else begin
-      candidate_valid = 1'b1;
+      candidate_valid = queue_head_valid;
       candidate = queue_head;
     end
   end
@@ -188,26 +196,41 @@ module amu_writeback
       wb_flit_q.kind <= WB_WRITEBACK;
       wb_flit_q.id <= flight_id_q;
       wb_flit_q.line_addr <= flight_addr_q;
-      wb_flit_q.data <= victim_data_i.data;
     end else if (send_evict) begin
       wb_flit_q.kind <= WB_EVICT;
       wb_flit_q.id <= candidate.id;
       wb_flit_q.line_addr <= candidate.line_addr;
-      wb_flit_q.data <= '0;
     end
   end
 
+  // The flit is valid for one cycle after it is loaded, so its data needs no
+  // enable and is zero unless a victim line arrives.
+  always_ff @(posedge clk_i) begin
+    wb_flit_q.data <= flight_valid_q ? victim_data_i.data : '0;
+  end
+
   assign home_wb_valid_o = wb_valid_q;
-  assign home_wb_flit_o  = wb_flit_q;
+  assign home_wb_flit_o = wb_flit_q;
 
   // ID STATE
+  // Victim data and a clean Evict never load the WB flit in one cycle, so
+  // one decoder serves both.
+  assign sent_any = flight_valid_q || send_evict;
+  assign sent_id = flight_valid_q ? flight_id_q : candidate.id;
+
   always_comb begin
     for (int i = 0; i < WB_IDS; i++) begin
       alloc[i] = accept && free_onehot[i];
-      sent_set[i] = (flight_valid_q && flight_id_q == wb_id_t'(i))
-                    || (send_evict && candidate.id == wb_id_t'(i));
+      sent_set[i] = sent_any && sent_id == wb_id_t'(i);
       ack_select[i] = ack_id_i == home_id_t'(i);
       acked[i] = ack_valid_i && ack_select[i] && sent_q[i];
+    end
+  end
+
+  always_comb begin
+    ack_slot = '0;
+    for (int i = 0; i < WB_IDS; i++) begin
+      ack_slot |= ack_select[i] ? slot_q[i] : '0;
     end
   end
 
@@ -225,12 +248,22 @@ module amu_writeback
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < WB_IDS; i++) begin
-      if (alloc[i]) begin
-        slot_q[i] <= evict_i.slot;
-      end
+  // Each id's line slot runs on its own clock gate, written when the id is taken.
+  for (genvar i = 0; i < WB_IDS; i++) begin : g_id
+    logic  id_clk;
+    slot_t id_slot_q;
+
+    amu_clock_gate u_clock_gate (
+        .clk_i(clk_i),
+        .en_i (alloc[i]),
+        .clk_o(id_clk)
+    );
+
+    always_ff @(posedge id_clk) begin
+      id_slot_q <= evict_i.slot;
     end
+
+    assign slot_q[i] = id_slot_q;
   end
 
   // WBACK EVENT
@@ -240,12 +273,7 @@ module amu_writeback
     end else begin
       wb_ack_q.valid <= ack_hit_o;
       if (ack_hit_o) begin
-        wb_ack_q.slot <= '0;
-        for (int i = 0; i < WB_IDS; i++) begin
-          if (ack_select[i]) begin
-            wb_ack_q.slot <= slot_q[i];
-          end
-        end
+        wb_ack_q.slot <= ack_slot;
       end
     end
   end
@@ -261,7 +289,6 @@ module amu_writeback
   `AMU_ASSERT(a_wb_sent_busy, (sent_q & ~busy_q) == '0)
   `AMU_ASSERT(a_wb_sent_once, (sent_set & sent_q) == '0)
   `AMU_ASSERT(a_wb_ack_onehot, $onehot0(acked))
-  `AMU_ASSERT(a_wb_queue_bound, queue_count <= COUNT_W'($countones(busy_q)))
   `AMU_ASSERT(a_wb_one_flit, !(flight_valid_q && send_evict))
   `AMU_ASSERT(a_wb_victim_data, victim_data_i.valid == flight_valid_q)
   `AMU_ASSERT(a_wb_victim_hold,
@@ -271,5 +298,21 @@ module amu_writeback
   `AMU_ASSERT_KNOWN(a_wb_evict_valid_known, evict_i.valid)
   `AMU_ASSERT_KNOWN(a_wb_victim_gnt_known, victim_gnt_i)
   `AMU_ASSERT_KNOWN(a_wb_valid_known, home_wb_valid_o)
+
+`ifndef SYNTHESIS
+  // Bookkeeping for checks only: evictions waiting in the queue.
+  logic [COUNT_W-1:0] check_queue_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_queue_count_q <= '0;
+    end else begin
+      check_queue_count_q <= check_queue_count_q + COUNT_W'(queue_push) - COUNT_W'(queue_pop);
+    end
+  end
+
+  `AMU_ASSERT(a_wb_queue_bound, check_queue_count_q <= COUNT_W'($countones(busy_q)))
+  `AMU_ASSERT(a_wb_queue_empty, queue_empty == (check_queue_count_q == '0))
+`endif
 
 endmodule
