@@ -30,10 +30,22 @@ module amu_coh_fifo #(
   endfunction
 
   // STORAGE
-  always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      mem_q[wr_ptr_q] <= push_data_i;
+  // Every entry runs on its own clock gate, opened by a push to it.
+  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
+    logic entry_clk;
+    T     entry_q;
+
+    amu_clock_gate u_clock_gate (
+        .clk_i(clk_i),
+        .en_i (push_i && wr_ptr_q == ptr_t'(i)),
+        .clk_o(entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      entry_q <= push_data_i;
     end
+
+    assign mem_q[i] = entry_q;
   end
 
   // POINTERS

@@ -203,20 +203,44 @@ module amu_coh_req
 
   // Grant data is written into the free entry on every data beat, before the
   // beat is checked, to keep the 2,048 enables off the fetch slot lookup. A
-  // refused beat leaves the entry free.
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < FILL_BUFS; i++) begin
-      if (fill_write[i]) begin
-        fill_q[i] <= home_gnt_flit_i.data;
-      end
+  // refused beat leaves the entry free. Every entry takes a whole line at
+  // once, so it runs on its own clock gate instead of 512 enable muxes.
+  for (genvar i = 0; i < FILL_BUFS; i++) begin : g_fill
+    logic       fill_clk;
+    line_data_t data_q;
+
+    amu_clock_gate u_clock_gate (
+        .clk_i(clk_i),
+        .en_i (fill_write[i]),
+        .clk_o(fill_clk)
+    );
+
+    always_ff @(posedge fill_clk) begin
+      data_q <= home_gnt_flit_i.data;
     end
+
+    assign fill_q[i] = data_q;
   end
 
   assign grant_o = grant_q;
 
   // FILL BUFFER READS
-  assign fill_rd_data_o = fill_q[fill_rd_idx_i][fill_rd_word_i*DATA_W+:DATA_W];
-  assign fill_line_o = fill_q[fill_line_idx_i];
+  // The reads are written as one-hot AND-OR selects, which map to AO222
+  // cells at about half the cells of the binary mux trees of an index.
+  always_comb begin
+    fill_rd_data_o = '0;
+    fill_line_o = '0;
+    for (int i = 0; i < FILL_BUFS; i++) begin
+      for (int w = 0; w < WORDS_PER_LINE; w++) begin
+        if (fill_rd_idx_i == fill_idx_t'(i) && fill_rd_word_i == word_idx_t'(w)) begin
+          fill_rd_data_o |= fill_q[i][w*DATA_W+:DATA_W];
+        end
+      end
+      if (fill_line_idx_i == fill_idx_t'(i)) begin
+        fill_line_o |= fill_q[i];
+      end
+    end
+  end
 
   // GNT CREDITS
   // A GNT credit stands for a fill buffer entry and a GrantAck queue entry.
@@ -276,18 +300,21 @@ module amu_coh_req
       srsp_flit_q.kind <= SRSP_SNP_RESP_DATA;
       srsp_flit_q.id <= '0;
       srsp_flit_q.line_addr <= snp_flight_line_q;
-      srsp_flit_q.data <= victim_data_i.data;
     end else if (snp_plain) begin
       srsp_flit_q.kind <= SRSP_SNP_RESP;
       srsp_flit_q.id <= '0;
       srsp_flit_q.line_addr <= snp_answer_i.line_addr;
-      srsp_flit_q.data <= '0;
     end else if (ack_send) begin
       srsp_flit_q.kind <= SRSP_GRANT_ACK;
       srsp_flit_q.id <= ack_head.id;
       srsp_flit_q.line_addr <= ack_head.line_addr;
-      srsp_flit_q.data <= '0;
     end
+  end
+
+  // The flit is valid for one cycle after it is loaded, so its data needs no
+  // enable and is simply zero unless a SnpRespData line arrives.
+  always_ff @(posedge clk_i) begin
+    srsp_flit_q.data <= snp_flight_q ? victim_data_i.data : '0;
   end
 
   assign home_srsp_valid_o = srsp_valid_q;
