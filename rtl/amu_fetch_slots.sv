@@ -78,6 +78,7 @@ module amu_fetch_slots
   backoff_t [FETCH_SLOTS-1:0] wait_q;
   backoff_t [FETCH_SLOTS-1:0] wait_d;
   fetch_id_t resend_id;
+  line_addr_t resend_line;
 
   // SNOOP QUERY
   logic [1:0] age_q[FETCH_SLOTS];  // cycles since the first ReadUnique
@@ -146,10 +147,10 @@ module amu_fetch_slots
   logic new_held;
 
   always_comb begin
-    resend_held = snp_captured_i.valid && snp_captured_i.line_addr == line_addr_q[resend_id];
+    resend_held = snp_captured_i.valid && snp_captured_i.line_addr == resend_line;
     new_held = snp_captured_i.valid && snp_captured_i.line_addr == candidate.line_addr;
     for (int k = 0; k < SNP_CREDITS; k++) begin
-      resend_held |= snp_pending_i[k].valid && snp_pending_i[k].line_addr == line_addr_q[resend_id];
+      resend_held |= snp_pending_i[k].valid && snp_pending_i[k].line_addr == resend_line;
       new_held |= snp_pending_i[k].valid && snp_pending_i[k].line_addr == candidate.line_addr;
     end
   end
@@ -183,10 +184,12 @@ module amu_fetch_slots
   // slot is due once the count is 1 or less, so the ReadUnique is valid on
   // REQ from cycle r + backoff. The lowest due slot is resent.
   always_comb begin
-    resend_id = '0;
+    resend_id   = '0;
+    resend_line = '0;
     for (int i = 0; i < FETCH_SLOTS; i++) begin
       due_first[i] = due_q[i] && !(|(due_q & ~({FETCH_SLOTS{1'b1}} << i)));
       resend_id |= due_first[i] ? fetch_id_t'(i) : '0;
+      resend_line |= due_first[i] ? line_addr_q[i] : '0;
       resent[i] = resend && due_first[i];
       backoff_d[i] = (backoff_q[i] || retried[i]) && !resent[i];
       wait_d[i] = wait_q[i];
@@ -214,13 +217,25 @@ module amu_fetch_slots
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < FETCH_SLOTS; i++) begin
-      if (alloc[i]) begin
-        slot_q[i] <= candidate.slot;
-        line_addr_q[i] <= candidate.line_addr;
-      end
+  // SLOT RECORDS
+  // A record is written whole when its slot is taken, so each one runs on its
+  // own clock gate instead of 50 enable muxes.
+  for (genvar i = 0; i < FETCH_SLOTS; i++) begin : g_record
+    logic         record_clk;
+    fetch_entry_t record_q;
+
+    amu_clock_gate u_clock_gate (
+        .clk_i(clk_i),
+        .en_i (alloc[i]),
+        .clk_o(record_clk)
+    );
+
+    always_ff @(posedge record_clk) begin
+      record_q <= candidate;
     end
+
+    assign slot_q[i] = record_q.slot;
+    assign line_addr_q[i] = record_q.line_addr;
   end
 
   // READUNIQUE
@@ -235,7 +250,7 @@ module amu_fetch_slots
   always_ff @(posedge clk_i) begin
     if (resend) begin
       req_flit_q.id <= resend_id;
-      req_flit_q.line_addr <= line_addr_q[resend_id];
+      req_flit_q.line_addr <= resend_line;
     end else if (send_new) begin
       req_flit_q.id <= free_id;
       req_flit_q.line_addr <= candidate.line_addr;
