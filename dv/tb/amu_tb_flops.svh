@@ -33,7 +33,7 @@ function int unsigned flops_of_enable(bit fp_en, bit sync_en, int unsigned index
       2: return 4240;
       3: return 819;
       4: return 8;
-      5: return 10857;
+      5: return 8695;
       6: return 62;
       default: return 0;
     endcase
@@ -44,7 +44,7 @@ function int unsigned flops_of_enable(bit fp_en, bit sync_en, int unsigned index
       2: return 4240;
       3: return 846;
       4: return 8;
-      5: return 10857;
+      5: return 8695;
       6: return 68;
       7: return 3923;
       default: return 0;
@@ -56,7 +56,7 @@ function int unsigned flops_of_enable(bit fp_en, bit sync_en, int unsigned index
       2: return 4240;
       3: return 960;
       4: return 8;
-      5: return 10857;
+      5: return 8695;
       6: return 62;
       default: return 0;
     endcase
@@ -67,7 +67,7 @@ function int unsigned flops_of_enable(bit fp_en, bit sync_en, int unsigned index
       2: return 4240;
       3: return 987;
       4: return 8;
-      5: return 10857;
+      5: return 8695;
       6: return 68;
       7: return 3923;
       default: return 0;
