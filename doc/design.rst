@@ -254,8 +254,8 @@ Coherent requester
 - A fetch takes a fetch slot and sends ReadUnique in the same cycle. The slot
   is freed in the cycle its Grant arrives. Lines waiting for a slot are served
   in order.
-- Grant data goes to one of 8 fill buffers (one GNT credit each), and
-  GrantAck goes out on SRSP. The buffer is freed at the head op's E5 write.
+- Grant data goes to one of FILL_BUFS fill buffers (8 by default, one GNT
+  credit each), and GrantAck goes out on SRSP. The buffer is freed at the head op's E5 write.
 - Retry puts the slot in backoff for RETRY_BACKOFF cycles, then ReadUnique
   goes out again with the same id.
 - WriteBack and Evict take one of 40 writeback ids after a victim read.
@@ -274,6 +274,104 @@ Coherent requester
   as the peer's full count. The initial grant makes this exact unless we
   spend a credit of a channel before its grant is complete and the channel
   never fills up again before the drain.
+
+Coherent requester area
+-----------------------
+
+Most of the requester is storage that is written whole and read by one
+event at a time, so we build it that way:
+
+- Each fill buffer entry takes a whole line from one Grant beat. The 8
+  entries run on their own amu_clock_gate, opened by the beat, instead of
+  having 512 enable muxes each.
+- The E2 word read and the E5 line read of the fill buffers are one-hot
+  AND-OR selects, which map to AO222 cells. The binary index muxes they
+  replace were nearly three times larger.
+- A fetch slot record (line slot and line address) is written when the slot
+  is taken and runs on its own clock gate. So do the line slot of each
+  writeback id and each GrantAck queue entry.
+- The resend reads its line address with the one-hot first-due vector, and
+  the WbAck reads its line slot with the one-hot id decode. A clean Evict and
+  victim data never load the WB flit in one cycle, so they share one id
+  decoder.
+- The eviction queue (40 entries of 57 bits) sits in amu_coh_ram_fifo on one
+  fakeregfile_128x64 macro. It would fit the 4,096-bit flop array, but 40
+  entries in flops cost more than the macro, so the FIFO is forced onto a
+  macro (FORCE_MACRO). An entry on its way from the RAM to the head holds
+  back the evictions behind it, which keeps them in order.
+- The WB and SRSP flits are valid for one cycle after they are loaded, so
+  their 512 data bits have no enable. The data is zero unless a victim line
+  arrives, as the interface requires for GrantAck and SnpResp.
+
+No cycle was added between slot allocation, ReadUnique, Grant and slot
+release. The 32 fetch slots, 8 fill buffers and 40 writeback ids are kept.
+
+The figures below are cells of amu_coh_req synthesized alone at full size
+with syn/config.mk and syn/constraints.sdc
+(``make synth DESIGN_NAME=amu_coh_req DESIGN_NICKNAME=amu_coh_req``), before
+and after these changes. The flow's own report gives the module totals.
+Inside a module, a gate is counted with the flops or output port that its
+output reaches, and with control when it reaches more than one structure.
+
+.. list-table:: Coherent requester cells by structure
+   :header-rows: 1
+
+   * - structure
+     - before
+     - after
+   * - fetch slot records
+     - 5,286
+     - 1,649
+   * - retry backoff counters
+     - 2,536
+     - 2,543
+   * - fetch slot control (allocation, resend, snoop holds, Grant lookup,
+       snoop query)
+     - 8,977
+     - 6,973
+   * - fetch queue (2 macros)
+     - 980
+     - 1,000
+   * - fill buffer data
+     - 13,717
+     - 4,113
+   * - fill buffer reads
+     - 14,623
+     - 5,580
+   * - eviction queue
+     - 12,046
+     - 820 (1 macro)
+   * - writeback ids and WbAck
+     - 2,781
+     - 1,706
+   * - GrantAck queue
+     - 1,304
+     - 876
+   * - flit registers (REQ, WB, SRSP)
+     - 3,799
+     - 3,158
+   * - Grant event and other control
+     - 2,209
+     - 448
+   * - total
+     - 68,258
+     - 28,866
+
+The flops of the requester fall from 10,857 to 8,695 (``scripts/flop_count.py``),
+because the eviction queue left the flops. Its worst setup slack alone at the
+slow corner before placement went from 345.8 ps to 453.6 ps. The total before
+is within 0.4 % of the 68,513 cells that ``make synth`` gives for
+``u_coh_req`` in the whole design. We have not run the full ``make synth``
+after these changes.
+
+What is left is mostly the 4,096 flops of the fill buffers and their reads,
+which must stay in flops because exec reads them in the same cycle as it
+gives the index. The retry backoff keeps one 12-bit counter per slot.
+
+The snoop trackers (amu_snoop, counted in the line directory) are 15,564
+cells synthesized alone the same way, nearly all of them in each tracker's
+reads of the 256 line records. They are not cut yet. The snoop queue is one
+capture register in amu_ports.
 
 FP adder
 --------
