@@ -606,7 +606,7 @@
     int worst_delta = 0;
     int unsigned worst_spacing = 0;
     int unsigned rounds = 0;
-    int unsigned fills = (cfg.fetch_slots < 8) ? cfg.fetch_slots : 8;
+    int unsigned fills = (cfg.fetch_slots < cfg.gnt_credits) ? cfg.fetch_slots : cfg.gnt_credits;
     start();
     need_snoop_credits();
     cfg.snoop_bound = 32;
