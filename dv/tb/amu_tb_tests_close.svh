@@ -596,17 +596,79 @@
   // per cycle meanwhile, so E1 reads the line store in every cycle and the
   // release reads must wait for a free one. The snoops are placed from 14
   // cycles before the first Grant to 16 after it, 1, 2 or 4 cycles apart, so
-  // that some answers meet the GrantAcks of the fills on SRSP. The run
-  // stops only past the targets table's 32 cycles, so the worst case is seen
-  // in full, and it is then held to the Snoops section's bound.
+  // that some answers meet the GrantAcks of the fills on SRSP.
+  //
+  // In the first sweep each snooped line gets six ops spread over the round.
+  // In the second its ops arrive just ahead of its snoop (lead cycles), while
+  // the busy chain keeps them off the fast path, so the snoop finds ops
+  // waiting and none in flight and must push the oldest through first.
+  task automatic contended_round(int delta, int unsigned spacing, int unsigned lead,
+                                 int unsigned burst, output int unsigned round_worst);
+    int unsigned fill_latency = 30;
+    int unsigned fills = (cfg.fetch_slots < cfg.gnt_credits) ? cfg.fetch_slots : cfg.gnt_credits;
+    line_addr_t snooped[4];
+    line_addr_t fill_base = fresh_block(fills);
+    line_addr_t stream = fresh_line();
+    int unsigned t0;
+    int unsigned ru;
+    int unsigned grant;
+    int unsigned first_op;
+    round_worst = 0;
+    for (int j = 0; j < 4; j++) begin
+      snooped[j] = fresh_line();
+      send(mk(OP_OR, SIZE_8B, addr_of(snooped[j], 56), 64'd0));
+    end
+    wait_quiet();
+    for (int j = 0; j < 4; j++) wait_held(snooped[j]);
+
+    // a chain whose fill lands just before the others
+    t0 = env.cycle + 2;
+    env.home.line_latency[stream] = fill_latency + 27;
+    for (int unsigned i = 0; i < 40; i++) send(random_op(stream, 60), t0 + i);
+
+    // fills, first ops first so the ReadUniques go out in consecutive cycles
+    t0 += 40;
+    for (int unsigned i = 0; i < fills; i++) begin
+      env.home.line_latency[fill_base+i] = fill_latency;
+      send(random_op(fill_base + i, 60), t0 + i);
+    end
+    for (int unsigned i = 0; i < fills; i++) send(random_op(fill_base + i, 60), t0 + fills + i);
+    wait_ru(fill_base, ru);
+    grant = ru + fill_latency;
+
+    // ops to the snooped lines, then the snoops
+    if (lead == 0) begin
+      first_op = grant + delta - 8;
+      if (first_op < t0 + 2 * fills) first_op = t0 + 2 * fills;
+      for (int k = 0; k < 6; k++)
+      for (int j = 0; j < 4; j++) send(random_op(snooped[j], 60), first_op + 4 * k + j);
+    end else begin
+      for (int k = int'(burst) - 1; k >= 0; k--)
+      for (int j = 0; j < 4; j++)
+      send(random_op(snooped[j], 60), grant + delta - lead - 4 * k + j);
+    end
+    for (int j = 0; j < 4; j++) env.home.snoop_at(snooped[j], grant + delta + j * spacing, SNP_HELD);
+    wait_quiet();
+    for (int j = 0; j < 4; j++) begin
+      int unsigned latency;
+      wait_answer(snooped[j], grant + delta);
+      if (env.home.snp_sent_cycle[snooped[j]] != grant + delta + j * spacing) close_misplaced++;
+      latency = env.home.snp_answer_cycle[snooped[j]] - env.home.snp_sent_cycle[snooped[j]];
+      if (latency > round_worst) round_worst = latency;
+    end
+    for (int j = 0; j < 4; j++) release_line(snooped[j]);
+    for (int unsigned i = 0; i < fills; i++) release_line(fill_base + i);
+    release_line(stream);
+  endtask
+
+  // The run stops only past the targets table's 32 cycles, so the worst case
+  // is seen in full, and it is then held to the Snoops section's bound.
   task automatic test_close_snoop_contended();
     int unsigned bound = cfg.snoop_bound;
-    int unsigned fill_latency = 30;
     int unsigned worst = 0;
-    int worst_delta = 0;
-    int unsigned worst_spacing = 0;
+    string worst_round = "none";
     int unsigned rounds = 0;
-    int unsigned fills = (cfg.fetch_slots < cfg.gnt_credits) ? cfg.fetch_slots : cfg.gnt_credits;
+    int unsigned progress_before;
     start();
     need_snoop_credits();
     cfg.snoop_bound = 32;
@@ -615,66 +677,39 @@
     cfg.grant_latency_max = CLOSE_LATENCY;
     for (int unsigned spacing = 1; spacing <= 4; spacing *= 2) begin
       for (int delta = -14; delta <= 16; delta++) begin
-        line_addr_t snooped[4];
-        line_addr_t fill_base = fresh_block(fills);
-        line_addr_t stream = fresh_line();
-        int unsigned t0;
-        int unsigned ru;
-        int unsigned grant;
-        int unsigned round_worst = 0;
-        int unsigned first_op;
-        for (int j = 0; j < 4; j++) begin
-          snooped[j] = fresh_line();
-          send(mk(OP_OR, SIZE_8B, addr_of(snooped[j], 56), 64'd0));
-        end
-        wait_quiet();
-        for (int j = 0; j < 4; j++) wait_held(snooped[j]);
-
-        // a chain whose fill lands just before the others
-        t0 = env.cycle + 2;
-        env.home.line_latency[stream] = fill_latency + 27;
-        for (int unsigned i = 0; i < 40; i++) send(random_op(stream, 60), t0 + i);
-
-        // fills, first ops first so the ReadUniques go out in consecutive cycles
-        t0 += 40;
-        for (int unsigned i = 0; i < fills; i++) begin
-          env.home.line_latency[fill_base+i] = fill_latency;
-          send(random_op(fill_base + i, 60), t0 + i);
-        end
-        for (int unsigned i = 0; i < fills; i++) send(random_op(fill_base + i, 60), t0 + fills + i);
-        wait_ru(fill_base, ru);
-        grant = ru + fill_latency;
-
-        // ops to the snooped lines, then the snoops
-        first_op = grant + delta - 8;
-        if (first_op < t0 + 2 * fills) first_op = t0 + 2 * fills;
-        for (int k = 0; k < 6; k++)
-        for (int j = 0; j < 4; j++) send(random_op(snooped[j], 60), first_op + 4 * k + j);
-        for (int j = 0; j < 4; j++)
-        env.home.snoop_at(snooped[j], grant + delta + j * spacing, SNP_HELD);
-        wait_quiet();
-        for (int j = 0; j < 4; j++) begin
-          int unsigned latency;
-          wait_answer(snooped[j], grant + delta);
-          if (env.home.snp_sent_cycle[snooped[j]] != grant + delta + j * spacing) close_misplaced++;
-          latency = env.home.snp_answer_cycle[snooped[j]] - env.home.snp_sent_cycle[snooped[j]];
-          if (latency > round_worst) round_worst = latency;
-        end
-        for (int j = 0; j < 4; j++) release_line(snooped[j]);
-        for (int unsigned i = 0; i < fills; i++) release_line(fill_base + i);
-        release_line(stream);
+        int unsigned round_worst;
+        contended_round(delta, spacing, 0, 0, round_worst);
         if (round_worst > worst) begin
           worst = round_worst;
-          worst_delta = delta;
-          worst_spacing = spacing;
+          worst_round = $sformatf("spread ops, snoops %0d cycles from the first Grant, %0d apart",
+                                  delta, spacing);
         end
         rounds++;
       end
     end
+    progress_before = env.model.progress_checks;
+    for (int unsigned lead = 2; lead <= 4; lead++) begin
+      for (int unsigned burst = 1; burst <= 3; burst++) begin
+        for (int delta = -10; delta <= 12; delta += 2) begin
+          int unsigned round_worst;
+          contended_round(delta, 1, lead, burst, round_worst);
+          if (round_worst > worst) begin
+            worst = round_worst;
+            worst_round = $sformatf(
+                "%0d ops %0d cycles ahead of each snoop, snoops %0d cycles from the first Grant",
+                burst,
+                lead,
+                delta
+            );
+          end
+          rounds++;
+        end
+      end
+    end
     snoop_summary();
-    $display(
-        "INFO %0d rounds, worst snoop to answer %0d cycles with the snoops %0d cycles from the first Grant, %0d apart",
-        rounds, worst, worst_delta, worst_spacing);
+    $display("INFO %0d rounds, worst snoop to answer %0d cycles (%s)", rounds, worst, worst_round);
+    $display("INFO %0d snoop answers of the second sweep had to carry a waiting op",
+             env.model.progress_checks - progress_before);
     tb_measure("snoop_contended_worst_cycles", $sformatf("%0d", env.home.snoop_worst));
     cfg.snoop_bound = bound;
     if (env.home.snoop_worst > bound)
@@ -683,6 +718,8 @@
               env.home.snoop_worst,
               bound
               ));
+    if (env.model.progress_rule && env.model.progress_checks == progress_before)
+      tb_fail("no snoop of the second sweep found ops waiting");
     close_finish();
   endtask
 
