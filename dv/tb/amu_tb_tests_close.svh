@@ -510,13 +510,13 @@
         wait_ru(line, ru);
         at = ru + CLOSE_LATENCY + gap;
       end
-      // behind an FP add to another lane of the line, then one to its own
+      // behind an FP add to its own word, which holds it at issue
       1: begin
         warm_line(line);
-        old_word = guess(addr, SIZE_8B);
-        head = keyed(fadd_at(addr_of(line, 56), 1'b0));
+        head = keyed(fadd_at(addr, 1'b0));
         t0 = env.cycle + 2;
         send(head, t0);
+        old_word = guess(addr, SIZE_8B);
         send(x, t0 + 1);
         at = t0 + 2 + gap;
       end
