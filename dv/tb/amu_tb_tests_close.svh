@@ -102,7 +102,7 @@
     wait_grant(line, grant);
     wait_quiet();
     wait_answer(line, grant);
-    seen   = env.home.snp_sent_cycle[line] - grant;
+    seen = env.home.snp_sent_cycle[line] - grant;
     early = answered_before(ops, env.home.snp_answer_cycle[line]);
     release_line(line);
   endtask
