@@ -366,6 +366,10 @@ were one module. Area includes the RAM macros of the tag copies.
      - 22,450
      - 22,188
 
+In the full-size ``make synth`` the line directory is 170,700 cells and
+meets the clock at the slow corner before placement, worst setup slack
++7.6 ps on 19,653 endpoints.
+
 What was cut:
 
 - The fill buffer number per line (256 x 3 flops and a 256-way read in P2)

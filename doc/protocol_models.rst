@@ -29,7 +29,7 @@ Running the models
 The verifier exits non-zero on any error, including a cover property that was
 never hit, so every cover below is also a check that its case is reachable.
 
-.. list-table:: Results (rumur v2025.02.02, gcc -O2 -mcx16, 4 threads, 8-core machine shared with other builds, load about 9)
+.. list-table:: Results (rumur v2025.02.02, gcc -O2 -mcx16, 4 threads, 8-core machine shared with other builds, load 11 to 30)
    :header-rows: 1
 
    * - model
@@ -40,13 +40,20 @@ never hit, so every cover below is also a check that its case is reachable.
    * - ``amu_protocol``
      - 2,850,176
      - 12,385,984
-     - 80 s (30 s search, 50 s liveness)
+     - 119 s
      - no error, 18 covers hit
    * - ``amu_pipeline``
-     - 446,516
-     - 7,047,088
-     - 189 s (68 s search, 121 s liveness)
-     - no error, 21 covers hit
+     - 541,880
+     - 8,632,304
+     - 352 s (154 s search, the rest liveness), 323 s of CPU
+     - no error, 22 covers hit, over the five minutes
+
+The pipeline model gained the P2 head register, the pick mask and the FP
+hold input, which took it from 486,672 states and 188 s (at a lower load) to
+the figures above. ``make model`` stops it at 300 s, so on this machine the
+target fails on time, and the result above is from the same binary run
+without the limit. The model must still be cut down to fit, for example by
+limiting the FP hold to the cycle after a bypass.
 
 Times are wall clock from ``time build/model/X``. The liveness pass runs on
 one thread and takes most of the pipeline run.
