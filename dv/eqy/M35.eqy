@@ -10,7 +10,6 @@ read_slang -DSYNTHESIS gate/amu_pkg.sv gate/amu_clock_gate.sv gate/amu_ram_1r1w.
 prep -top amu_writeback
 memory_map
 
-[strategy sby]
-use sby
+[strategy sat]
+use sat
 depth 2
-engine smtbmc bitwuzla
