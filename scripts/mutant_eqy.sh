@@ -21,4 +21,4 @@ OLD=$old NEW=$new awk -v n="$line" '
   END { exit !hit }' "$file" > "$dir/gate/$(basename "$file")"
 cp "dv/eqy/$id.eqy" "$dir/"
 cd "$dir"
-eqy -f "$id.eqy"
+eqy -j "${EQY_JOBS:-2}" -f "$id.eqy"
