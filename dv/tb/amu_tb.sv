@@ -217,6 +217,7 @@ module amu_tb
 `ifdef AMU_TB_UNIT_EN_W
     tests.on_unit_en(env.cycle, 64'(u_dut.u_power_ctrl.unit_en_o));
 `endif
+    tests.p2_drops = u_dut.u_line_dir.u_line_chain.p2_drop_count_q;
   endfunction
 
 endmodule

@@ -23,6 +23,7 @@ class amu_tb_tests;
   line_addr_t next_line;
   bit [LINE_W-1:0] shadow[line_addr_t];
   bit protocol_errors_sent;  // the test sends messages the protocol forbids
+  int unsigned p2_drops;  // issue picks dropped in P2, sampled from the design for reports only
   int unsigned src_rr;
 
   function new(amu_tb_env env);
@@ -1673,6 +1674,7 @@ class amu_tb_tests;
           to_ru / n, to_grant / n, env.home.gnt_credit_wait / n, to_rsp / n);
     end
     tb_measure("cold_line_ops_per_cycle", $sformatf("%0.3f", rate));
+    tb_measure("cold_line_p2_drops", $sformatf("%0d", p2_drops));
     tb_measure("cold_line_ops_per_cycle_after_256", $sformatf("%0.3f", spec_rate));
     finish(1'b0);
     if (rate < 0.5 || spec_rate < 0.5)
