@@ -13,10 +13,16 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 RTL_LIST := $(BUILD_DIR)/rtl.f
-SIM_FLAGS := --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
-  -j 2 --build-jobs 2 -O2
 
-.PHONY: all lint elab test test-one sim unit model mutants synth pnr clean
+# Every test binary counts line, branch and cover-point hits, so make coverage
+# reads what make test leaves and builds nothing of its own. COVERAGE=0 drops
+# the counters, as the mutant runs do.
+COVERAGE ?= 1
+COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/scope.vlt)
+SIM_FLAGS := --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
+  -j 2 --build-jobs 2 -O2 $(COV_FLAGS)
+
+.PHONY: all lint elab test test-one sim unit coverage model mutants synth pnr clean
 all: lint test elab
 
 # The file list is rewritten so that a mutant's copy of rtl/ can stand in.
@@ -26,6 +32,13 @@ $(RTL_LIST): rtl/amu.f FORCE
 	@cmp -s $@.tmp $@ || mv $@.tmp $@
 	@rm -f $@.tmp
 FORCE:
+
+# A change of build flags rebuilds every binary.
+$(BUILD_DIR)/flags: FORCE
+	@mkdir -p $(BUILD_DIR)
+	@echo "$(SIM_FLAGS)" > $@.tmp
+	@cmp -s $@.tmp $@ || mv $@.tmp $@
+	@rm -f $@.tmp
 
 # LINT
 lint: $(RTL_LIST)
@@ -67,7 +80,8 @@ BUILD_PARAMS_nosync := -GSYNC_EN=0
 BUILD_PARAMS_base := -GFP_EN=0 -GSYNC_EN=0
 SIM_BUILDS := $(sort $(shell awk '!/^[[:space:]]*(#|$$)/ { print $$2 }' dv/tests.list))
 SIM_BINS := $(foreach b,$(SIM_BUILDS),$(BUILD_DIR)/sim_$(b)/Vamu_tb)
-SIM_DEPS := $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/tb/*.sv dv/tb/*.svh) dv/tb.f
+SIM_DEPS := $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/tb/*.sv dv/tb/*.svh) dv/tb.f \
+  $(BUILD_DIR)/flags
 
 # Builds run side by side, two compile jobs each.
 sim:
@@ -78,13 +92,13 @@ $(BUILD_DIR)/sim_%/Vamu_tb: $(SIM_DEPS)
 	  $(BUILD_PARAMS_$*) -Mdir $(BUILD_DIR)/sim_$* > $(BUILD_DIR)/sim_$*.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/sim_$*.log; exit 1; }
 
-$(BUILD_DIR)/exec_unit/Vamu_exec_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f dv/tb/amu_tb_fp.svh
+$(BUILD_DIR)/exec_unit/Vamu_exec_tb: $(RTL_LIST) $(BUILD_DIR)/flags $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f dv/tb/amu_tb_fp.svh
 	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -f $(RTL_LIST) -f dv/unit/exec/tb.f --top-module amu_exec_tb \
 	  -Mdir $(BUILD_DIR)/exec_unit > $(BUILD_DIR)/exec_unit.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/exec_unit.log; exit 1; }
 
 # The same bench on the RAM macro tiles and their simulation model.
-$(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f syn/models/fakeregfile_128x64.v \
+$(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb: $(RTL_LIST) $(BUILD_DIR)/flags $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f syn/models/fakeregfile_128x64.v \
   dv/tb/amu_tb_fp.svh
 	$(VERILATOR) $(SIM_FLAGS) -DSYNTHESIS -I$(RTL_DIR) syn/models/fakeregfile_128x64.v -f $(RTL_LIST) \
 	  -f dv/unit/exec/tb.f --top-module amu_exec_tb -Mdir $(BUILD_DIR)/exec_unit_macro \
@@ -92,7 +106,7 @@ $(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.s
 
 # The FP adder against the FADD vector files.
 FP_VECTORS := $(CURDIR)/dv/tests/cases
-$(BUILD_DIR)/fp_add_unit/Vamu_fp_add_tb: $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/fp_add/*.sv) dv/unit/fp_add/tb.f dv/tb/amu_tb_fp.svh
+$(BUILD_DIR)/fp_add_unit/Vamu_fp_add_tb: $(RTL_LIST) $(BUILD_DIR)/flags $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/fp_add/*.sv) dv/unit/fp_add/tb.f dv/tb/amu_tb_fp.svh
 	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -f $(RTL_LIST) -f dv/unit/fp_add/tb.f --top-module amu_fp_add_tb \
 	  '-DAMU_FP_VECTORS="$(FP_VECTORS)"' -Mdir $(BUILD_DIR)/fp_add_unit > $(BUILD_DIR)/fp_add_unit.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/fp_add_unit.log; exit 1; }
@@ -105,6 +119,13 @@ unit: $(BUILD_DIR)/exec_unit/Vamu_exec_tb $(BUILD_DIR)/exec_unit_macro/Vamu_exec
 # dv/known_issues.list may fail without failing the target.
 test: sim unit
 	@scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
+
+# COVERAGE
+# Merges the data of every run of make test, then reports line and branch
+# figures per unit over rtl/ and fails on any cover point that was not hit.
+
+coverage: test
+	@scripts/coverage.sh $(BUILD_DIR)
 
 # One test against the build in BUILD_DIR, for the mutant runs. Only the
 # build of the test's first line in dv/tests.list is made.

@@ -8,12 +8,15 @@ build_dir=$1
 jobs=$2
 only=${3:-}
 log_dir=$build_dir/tests
-mkdir -p "$log_dir"
+cov_dir=$build_dir/coverage/data
+mkdir -p "$log_dir" "$cov_dir"
 rm -f "$log_dir"/*.result
+[ -z "$only" ] && rm -f "$cov_dir"/*.dat
 
 run_one() {
   local name=$1 build=$2 seed=$3
   local log=$log_dir/${name}_${build}_${seed}.log
+  local cov=+verilator+coverage+file+$cov_dir/${name}_${build}_${seed}.dat
   local bin=$build_dir/sim_$build/Vamu_tb
   local args=(+TEST="$name" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
   if [ "$name" = exec_unit ] || [ "$name" = exec_unit_macro ]; then
@@ -28,7 +31,7 @@ run_one() {
     echo "FAIL" > "$log_dir/${name}_${build}_${seed}.result"
     return
   fi
-  timeout 900 "$bin" "${args[@]}" > "$log" 2>&1
+  timeout 900 "$bin" "${args[@]}" "$cov" > "$log" 2>&1
   local rc=$?
   [ $rc -eq 124 ] && echo "TIMEOUT after 900 s of wall clock" >> "$log"
   if [ $rc -eq 0 ] && grep -q "^TEST PASSED ${name%_macro}\b" "$log"; then
@@ -38,7 +41,7 @@ run_one() {
   fi
 }
 export -f run_one
-export log_dir build_dir
+export log_dir build_dir cov_dir
 
 # The exec unit bench runs as one more test on two seeds, and the FP adder
 # bench on one.
