@@ -348,6 +348,7 @@ class amu_tb_tests;
   `include "amu_tb_tests_sync.svh"
 
   `include "amu_tb_tests_power.svh"
+  `include "amu_tb_tests_cover.svh"
   // TESTS
   task automatic run(string name);
     case (name)
@@ -420,6 +421,7 @@ class amu_tb_tests;
       "sync_random": test_sync_random();
       "sync_reset": test_sync_reset();
       "sync_absent": test_sync_absent();
+      "setup_queue_full": test_setup_queue_full();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
