@@ -201,7 +201,7 @@ run_row() {
       END { exit !hit }' "$file" > "$dir/$file"; then
     echo "old text not found on line $line of $file" > "$dir/log"
   else
-    make -C "$repo" RTL_DIR="$dir/rtl" BUILD_DIR="$dir" test-one TEST="$test" < /dev/null > "$dir/log" 2>&1
+    make -C "$repo" RTL_DIR="$dir/rtl" BUILD_DIR="$dir" COVERAGE=0 test-one TEST="$test" < /dev/null > "$dir/log" 2>&1
     summary=$(grep -E '^tests: [0-9]+ passed, [0-9]+ failed' "$dir/log" | tail -1)
     if [[ $summary =~ ([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then
       if [ "${BASH_REMATCH[1]}" -gt 0 ]; then
