@@ -5,7 +5,8 @@ module amu_tb_cover
     parameter bit FP_EN = 1'b1,
     parameter bit SYNC_EN = 1'b1,
     parameter int unsigned ENTRIES = amu_pkg::ENTRIES,
-    parameter int unsigned WB_IDS = amu_pkg::WB_IDS
+    parameter int unsigned WB_IDS = amu_pkg::WB_IDS,
+    parameter int unsigned FILL_BUFS = amu_pkg::FILL_BUFS
 ) (
     input logic clk_i,
     input logic rst_ni  // the unit's synchronized reset
@@ -192,12 +193,12 @@ module amu_tb_cover
              (|u_dut.u_line_dir.u_snoop.ready) && !u_dut.u_line_dir.u_snoop.srsp_credit_i)
 
   // HOME INBOUND CREDITS
-  `AMU_COVER(GntCreditsAllHeld, int'(u_dut.u_ports.gnt_held_q) == GNT_CREDITS)
+  `AMU_COVER(GntCreditsAllHeld, int'(u_dut.u_ports.gnt_held_q) == FILL_BUFS)
   `AMU_COVER(GntCreditsNone, u_dut.u_ports.gnt_held_q == '0 && $past
              (u_dut.u_ports.gnt_held_q != '0) && u_dut.u_ports.home_link_up_q)
   `AMU_COVER(
       GntCreditsWithheld,
-      u_dut.u_ports.home_link_up_q && !u_dut.u_ports.gnt_credit_d && int'(u_dut.u_ports.gnt_held_q) < GNT_CREDITS)
+      u_dut.u_ports.home_link_up_q && !u_dut.u_ports.gnt_credit_d && int'(u_dut.u_ports.gnt_held_q) < FILL_BUFS)
   `AMU_COVER(RspCreditsAllHeld, int'(u_dut.u_ports.rsp_held_q) == HRSP_CREDITS)
   `AMU_COVER(SnpCreditsAllHeld, int'(u_dut.u_ports.u_snoop_queue.held_q) == SNP_CREDITS)
   `AMU_COVER(SnpCreditsNone, u_dut.u_ports.u_snoop_queue.held_q == '0 && $past
@@ -210,7 +211,7 @@ module amu_tb_cover
   `AMU_COVER(FillBuffersFull, &u_dut.u_coh_req.fill_busy_q)
   `AMU_COVER(FillBuffersEmpty, u_dut.u_coh_req.fill_busy_q == '0 && $past
              (u_dut.u_coh_req.fill_busy_q != '0))
-  `AMU_COVER(AckQueueFull, int'(u_dut.u_coh_req.ack_count) == GNT_CREDITS)
+  `AMU_COVER(AckQueueFull, int'(u_dut.u_coh_req.ack_count) == FILL_BUFS)
   `AMU_COVER(AckQueueEmpties, u_dut.u_coh_req.ack_empty && $past(!u_dut.u_coh_req.ack_empty))
   `AMU_COVER(AckQueueBackPressured, !u_dut.u_coh_req.ack_empty && !u_dut.u_coh_req.ack_send)
 
@@ -251,7 +252,8 @@ bind amu_tb amu_tb_cover #(
     .FP_EN  (FP_EN),
     .SYNC_EN(SYNC_EN),
     .ENTRIES(ENTRIES),
-    .WB_IDS (WB_IDS)
+    .WB_IDS   (WB_IDS),
+    .FILL_BUFS(FILL_BUFS)
 ) u_cover (
     .clk_i (clk),
     .rst_ni(u_dut.rst_n)
