@@ -699,3 +699,142 @@ Budgets
 
 Busy lines are bounded by the 128 entries plus the 40 lines in writeback, so
 with 256 lines there is always a line the evictor can take.
+
+Coverage
+--------
+
+Every test binary is built with Verilator line and cover-point counters, and
+every run of the test list leaves its own data file. ``make coverage`` runs
+the test list, merges those files with ``verilator_coverage`` and checks them
+(``scripts/coverage.sh``). The annotated sources are left in
+``build/coverage/annotated``.
+
+- A line or branch point of ``rtl/`` counts as hit when any instance in any
+  build hits it, so the FP_EN and SYNC_EN blocks count in the builds that
+  have them. The unit benches of the execute pipeline and the FP adder count
+  too.
+- Points from the ASSERTIONS label to the end of a module, in
+  ``ifndef SYNTHESIS`` blocks and on assertion macro lines are checks, not
+  product logic, and are left out. Code that no build elaborates has no
+  points.
+- Any other exclusion is a line of ``dv/coverage/exclusions.txt`` with its
+  reason. An exclusion whose text is not found on exactly one line of its
+  file, or that matches no point, fails the target.
+- The target fails under 90 % of line or of branch points, on a cover point
+  with no hit, on a run without a data file, on a line of a data file it
+  cannot parse, and on a run that counted no line of ``rtl/``.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are cover properties in
+``dv/tb/amu_tb_cover.sv``, which is bound into the top-level testbench. The
+``AMU_COVER`` points inside the RTL are checked the same way. A point counts
+in the top-level testbench only, summed over the builds that have it.
+
+- ``SnoopBetweenGrantAndFirstOp``: a snoop closes a Filling line before its
+  head op issues.
+- ``CasFailWritesNothing``: a failed compare-and-swap on a held line reaches
+  E5 and writes no lane.
+- ``CasFailOnFillWritesLine``: a failed compare-and-swap as the head op of a
+  fill still writes the whole line.
+- ``RequestAsGateCloses``, ``RequestBeforeGateCloses``: a request arrives in
+  the cycle the ingress gate closes, or in its last open cycle.
+- ``SnoopAsGateCloses``: a snoop arrives in the cycle the coherent
+  requester's gate closes.
+- ``FpAddNan``, ``FpAddInfinity``, ``FpAddOppositeInfinities``: an FP add
+  meets a NaN, an infinity, or infinities of opposite sign.
+- ``FpAddSubnormal``, ``Bf16AddSubnormal``: an FP add meets a subnormal
+  operand, in either format and in BF16.
+- ``GenerationWrap``: an arrival takes a barrier generation from 0xFFFF to 0.
+- ``GenerationWrapLateArrival``: a barrier wraps with other barrier ops
+  between the port and E2, and an arrival to it counts in generation 0
+  within 15 cycles.
+- ``MonitorKeysRefused``: a wait is answered NOT_PARKED with every monitor
+  key in use.
+
+Every queue and credit counter has a point for its full, empty and
+back-pressured state. Empty means it drains after holding something. A credit
+counter that we hold is full when every credit the peer has shown us is back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - queue or counter
+     - full
+     - empty
+     - back-pressured
+   * - ingress FIFO
+     - ``IngressFifoFull``
+     - ``IngressFifoEmpties``
+     - ``IngressFifoBackPressured``
+   * - request credits
+     - ``RequestCreditsAllOut``
+     - ``RequestCreditsNoneOut``
+     - ``RequestCreditsHeldByDrain``
+   * - request table
+     - ``TableFull``
+     - ``TableEmpties``
+     - ``TableBackPressured``
+   * - done queue
+     - ``DoneQueueFull``
+     - ``DoneQueueEmpties``
+     - ``DoneQueueBackPressured``
+   * - response credits
+     - ``ResponseCreditsAllBack``
+     - ``ResponseCreditsNone``
+     - ``DoneQueueBackPressured``
+   * - REQ, WB, SRSP credits
+     - ``ReqCreditsAllBack``, ``WbCreditsAllBack``, ``SrspCreditsAllBack``
+     - ``ReqCreditsNone``, ``WbCreditsNone``, ``SrspCreditsNone``
+     - ``ReqCreditsBackPressured``, ``WbCreditsBackPressured``,
+       ``SrspCreditsBackPressured``
+   * - GNT credits and fill buffers
+     - ``GntCreditsAllHeld``, ``FillBuffersFull``
+     - ``GntCreditsNone``, ``FillBuffersEmpty``
+     - ``GntCreditsWithheld``
+   * - GrantAck queue
+     - ``AckQueueFull``
+     - ``AckQueueEmpties``
+     - ``AckQueueBackPressured``
+   * - RSP credits
+     - ``RspCreditsAllHeld``
+     - none
+     - none
+   * - SNP credits and snoop trackers
+     - ``SnpCreditsAllHeld``, ``SnoopTrackersFull``
+     - ``SnpCreditsNone``, ``SnoopTrackersEmpty``
+     - ``SnpCreditsWithheld``, ``SrspCreditsBackPressured``
+   * - fetch slots
+     - ``FetchSlotsFull``
+     - ``FetchSlotsEmpty``
+     - ``FetchSlotsBackPressured``
+   * - fetch queue
+     - ``FetchQueueSpills``
+     - ``FetchQueueEmpties``
+     - ``FetchQueueBackPressured``
+   * - writeback ids
+     - ``WbIdsFull``
+     - ``WbIdsEmpty``
+     - ``WbIdsBackPressured``
+   * - eviction queue
+     - ``EvictQueueFull``
+     - ``EvictQueueEmpties``
+     - ``EvictQueueBackPressured``
+   * - barrier setup queue
+     - ``SetupQueueFull``
+     - ``SetupQueueEmpties``
+     - ``SetupQueueWaits``
+   * - monitor keys
+     - ``MonitorKeysFull``
+     - ``MonitorKeysEmpty``
+     - ``MonitorKeysRefused``
+
+Two states cannot occur, so they have no point:
+
+- The RSP channel never runs out of credits and never holds one back,
+  because every RSP beat is taken in its own cycle and its credit returns in
+  the next.
+- The fetch queue holds at most LINES - FETCH_SLOTS lines and never fills.
+  Its deepest point is a spill past the two head registers into its RAM.
