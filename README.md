@@ -76,6 +76,20 @@ Figures from `make test`, default build, home latency 60 cycles.
 | clock enables with no traffic | under 5 % of flop-cycles | 0.947 % | `idle_power` |
 | snoop answered, snoop to answer on the ports | the stated 25 cycles | 16 cycles worst seen | `snoop_bound` |
 
+`make coverage` merges the data of every run of the test list over the five builds and the unit
+benches. A point of `rtl/` counts as hit when any instance in any build hits it. Assertion code is
+left out, and no other point is excluded.
+
+| measure | required | measured |
+|---|---|---|
+| line points of `rtl/` | 90 % | 100 % (406 of 406) |
+| branch points of `rtl/` | 90 % | 99.8 % (631 of 632) |
+| cover points of the test plan and the RTL | every one hit | 132 of 132 |
+
+Every unit is at 100 % of its line and branch points except `amu_barrier` at 97.5 % of its branches.
+Its register read of a barrier number past BARRIERS is only possible in a build with fewer than 64
+barriers, and no build of the test list has one.
+
 ## Synthesis
 
 `make synth` (ASAP7, default sizes, FP_EN and SYNC_EN 1, hierarchical synthesis, slow corner, before
