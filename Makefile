@@ -33,10 +33,10 @@ $(RTL_LIST): rtl/amu.f FORCE
 	@rm -f $@.tmp
 FORCE:
 
-# A change of build flags rebuilds every binary.
+# A change of build flags, or of the coverage scope, rebuilds every binary.
 $(BUILD_DIR)/flags: FORCE
 	@mkdir -p $(BUILD_DIR)
-	@echo "$(SIM_FLAGS)" > $@.tmp
+	@{ echo "$(SIM_FLAGS)"; cat $(filter %.vlt,$(COV_FLAGS)) /dev/null; } > $@.tmp
 	@cmp -s $@.tmp $@ || mv $@.tmp $@
 	@rm -f $@.tmp
 
@@ -123,7 +123,6 @@ test: sim unit
 # COVERAGE
 # Merges the data of every run of make test, then reports line and branch
 # figures per unit over rtl/ and fails on any cover point that was not hit.
-
 coverage: test
 	@scripts/coverage.sh $(BUILD_DIR)
 
