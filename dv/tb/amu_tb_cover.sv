@@ -98,7 +98,7 @@ module amu_tb_cover
         wrap_age_q      <= '0;
       end else if (wrap) begin
         wrap_valid_q    <= 1'b1;
-        wrap_inflight_q <= u_dut.g_sync.u_sync.u_barrier.inflight > 1;
+        wrap_inflight_q <= u_dut.g_sync.u_sync.u_barrier.inflight_q > 1;
         wrap_barrier_q  <= u_dut.g_sync.u_sync.u_barrier.op_i.barrier;
         wrap_age_q      <= '0;
       end else if (wrap_age_q != 4'(WRAP_WINDOW)) begin
@@ -110,13 +110,17 @@ module amu_tb_cover
     `AMU_COVER(GenerationWrapLateArrival,
                wrap_valid_q && wrap_inflight_q && wrap_age_q != 4'(WRAP_WINDOW) && late_arrival)
 
-    // SETUP QUEUE AND MONITOR
-    `AMU_COVER(SetupQueueFull, u_dut.g_sync.u_sync.u_barrier.queue_full)
-    `AMU_COVER(SetupQueueEmpties, u_dut.g_sync.u_sync.u_barrier.queue_count_q == '0 && $past(
-               u_dut.g_sync.u_sync.u_barrier.queue_count_q != '0))
-    `AMU_COVER(SetupQueueWaits,
-               u_dut.g_sync.u_sync.u_barrier.queue_count_q != '0
-               && !u_dut.g_sync.u_sync.u_barrier.reached[0])
+    // HELD SETUP AND MONITOR
+    // The engine holds one setup and keeps its APB transfer open until the
+    // barrier ops ahead of it pass E2.
+    `AMU_COVER(
+        SetupHeldWaiting,
+        u_dut.g_sync.u_sync.u_barrier.held_q.valid && u_dut.g_sync.u_sync.u_barrier.ahead_q != '0)
+    `AMU_COVER(SetupReleased, !u_dut.g_sync.u_sync.u_barrier.held_q.valid && $past(
+               u_dut.g_sync.u_sync.u_barrier.held_q.valid))
+    `AMU_COVER(SetupHoldsApb,
+               u_dut.g_sync.u_sync.u_barrier.held_q.valid && u_dut.apb_psel_i
+               && u_dut.apb_penable_i && !u_dut.apb_pready_o)
     `AMU_COVER(MonitorKeysFull, u_dut.g_sync.u_sync.u_wait_monitor.used_q == '1)
     `AMU_COVER(MonitorKeysEmpty, u_dut.g_sync.u_sync.u_wait_monitor.used_q == '0 && $past(
                u_dut.g_sync.u_sync.u_wait_monitor.used_q != '0))
