@@ -82,11 +82,11 @@ left out, and no other point is excluded.
 
 | measure | required | measured |
 |---|---|---|
-| line points of `rtl/` | 90 % | 100 % (406 of 406) |
-| branch points of `rtl/` | 90 % | 99.8 % (631 of 632) |
-| cover points of the test plan and the RTL | every one hit | 132 of 132 |
+| line points of `rtl/` | 90 % | 100 % (400 of 400) |
+| branch points of `rtl/` | 90 % | 99.8 % (633 of 634) |
+| cover points of the test plan and the RTL | every one hit | 135 of 135 |
 
-Every unit is at 100 % of its line and branch points except `amu_barrier` at 97.5 % of its branches.
+Every unit is at 100 % of its line and branch points except `amu_barrier` at 97.1 % of its branches.
 Its register read of a barrier number past BARRIERS is only possible in a build with fewer than 64
 barriers, and no build of the test list has one.
 
