@@ -240,7 +240,9 @@ module amu_tb_cover
              (u_dut.u_coh_req.u_writeback.busy_q != '0))
   `AMU_COVER(WbIdsBackPressured,
              u_dut.u_line_dir.u_evictor.run_i && !u_dut.u_line_dir.u_evictor.evict_ready_i)
-  `AMU_COVER(EvictQueueFull, int'(u_dut.u_coh_req.u_writeback.queue_count) == WB_IDS)
+  `AMU_COVER(
+      EvictQueueFull,
+      int'(u_dut.u_coh_req.u_writeback.u_queue.head_count_q) + int'(u_dut.u_coh_req.u_writeback.u_queue.read_q) + int'(u_dut.u_coh_req.u_writeback.u_queue.ram_count_q) == WB_IDS)
   `AMU_COVER(EvictQueueEmpties, u_dut.u_coh_req.u_writeback.queue_empty && $past
              (!u_dut.u_coh_req.u_writeback.queue_empty))
   `AMU_COVER(EvictQueueBackPressured,

@@ -137,5 +137,5 @@ The list is empty.
 | snoop bound of 25 cycles | derived for the design, not shown to be reached; the tests saw 16 |
 | sync engine area | 35,654 cells for the engine alone at full size (`make synth-sync`), against a target of 20,000. The 64 barrier records stay in flops with two read ports and two write ports, because the op in E2 reads and writes its record in one cycle; the design notes say what moving them to a register file needs. The synthesis table above predates the held setup |
 | drain of a few idle lines | the evictor's sweep gives back about one line per 32 cycles when few lines are held (`drain_idle_lines`); no drain time is specified |
-| mutants | none is waived. M12, M28 and M34 are proved equivalent with eqy in every `make mutants` run (`scripts/mutant_eqy.sh`) |
+| mutants | none is waived. M28, M34 and M35 are proved equivalent with eqy in every `make mutants` run (`scripts/mutant_eqy.sh`) |
 | area | most cells are flops and their read multiplexers: the line directory keeps its 256 line records, tags and chain pointers in flops for the fully associative search, the sync engine keeps 64 barrier records and 32 keys, and the coherent requester keeps its 8 fill buffers and the writeback queue in flops. Only the directory's tag reads by slot have moved to RAM copies so far |
