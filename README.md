@@ -82,7 +82,7 @@ left out, and no other point is excluded.
 
 | measure | required | measured |
 |---|---|---|
-| line points of `rtl/` | 90 % | 100 % (400 of 400) |
+| line points of `rtl/` | 90 % | 100 % (403 of 403) |
 | branch points of `rtl/` | 90 % | 99.8 % (633 of 634) |
 | cover points of the test plan and the RTL | every one hit | 135 of 135 |
 
