@@ -16,7 +16,7 @@ RTL_LIST := $(BUILD_DIR)/rtl.f
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
   -j 2 --build-jobs 2 -O2
 
-.PHONY: all lint elab test test-one sim unit model mutants synth pnr clean
+.PHONY: all lint elab test test-one sim unit model formal mutants synth pnr clean
 all: lint test elab
 
 # The file list is rewritten so that a mutant's copy of rtl/ can stand in.
@@ -120,6 +120,21 @@ test-one: $(RTL_LIST)
 	    RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
 	fi
 	@scripts/run_tests.sh $(BUILD_DIR) 1 $(TEST)
+
+# FORMAL
+# The proof tasks of formal/amu.sby run side by side, one process each. A
+# task that fails, times out or stays undecided fails the target.
+SBY ?= sby
+FORMAL_TASKS ?= responses order ownership snoop_fill snoop_held \
+  reach_responses reach_order reach_ownership reach_snoop
+formal: $(RTL_LIST)
+	@mkdir -p $(BUILD_DIR)/formal
+	@start=$$(date +%s); rc=0; \
+	$(SBY) -f -j $(JOBS) --prefix $(BUILD_DIR)/formal/amu formal/amu.sby $(FORMAL_TASKS) \
+	  > $(BUILD_DIR)/formal/sby.log 2>&1 || rc=$$?; \
+	grep -E "DONE|summary: (Elapsed|engine_0 .*(returned|reached))" $(BUILD_DIR)/formal/sby.log || true; \
+	echo "formal: $$(( $$(date +%s) - start )) s wall, sby exit $$rc"; \
+	exit $$rc
 
 # PROTOCOL MODELS (outside CI)
 # A model that runs past five minutes fails.
