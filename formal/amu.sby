@@ -16,7 +16,7 @@ responses_env: depth 16
 order_env: depth 30
 ownership_env: depth 30
 snoop_fill: depth 40
-snoop_held: depth 44
+snoop_held: depth 46
 reach_snoop: depth 26
 timeout 1800
 

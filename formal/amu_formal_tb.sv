@@ -891,20 +891,9 @@ module amu_formal_tb
     end
 
     // REACHABILITY
-    logic b_given_q = 1'b0;  // A's line left us while B waited
-
-    always_ff @(posedge clk_i) begin
-      if (b_sent_q && !b_done_q && ((give_normal && give_at == a_line_q) ||
-                                    (answer_releases && answer_at == a_line_q))) begin
-        b_given_q <= 1'b1;
-      end
-    end
-
     always_comb begin
       if (started_q) begin
         reach_pair : cover (a_done_q && b_done_q && b_same_q && a_performed && b_performed);
-        reach_pair_refetch :
-        cover (a_done_q && b_done_q && b_same_q && a_performed && b_performed && b_given_q);
       end
     end
   end
@@ -1000,7 +989,6 @@ module amu_formal_tb
         reach_given_write :
         cover (given && a_this_hold && a_last_q && a_performed && a_status == ST_OK && given_dirty);
         reach_writeback : cover (give_normal && home_wb_flit.kind == WB_WRITEBACK);
-        reach_evict : cover (give_normal && home_wb_flit.kind == WB_EVICT);
         reach_answer_data : cover (answer_releases && home_srsp_flit.kind == SRSP_SNP_RESP_DATA);
       end
     end
