@@ -33,7 +33,10 @@ held_start: read_slang -DSYNTHESIS -DAMU_FORMAL_ZERO_LINES -f formal/amu_formal.
 prep -top amu_formal_tb
 flatten
 opt_clean
-# Flops behind a clock gate take the gate's enable as a clock enable.
+# Flops behind a clock gate take the gate's enable as a clock enable. A gate
+# fed by another gate is found on the second pass.
+formalff -declockgate
+opt_clean
 formalff -declockgate
 memory_map
 opt -fast
