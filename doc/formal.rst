@@ -75,7 +75,7 @@ specification. Section names refer to that document.
        alone and come back in any order)
    * - The fabric, and the home on REQ, WB and SRSP, return a credit only for
        a free receive entry, one per cycle, from the cycle after link-up is
-       seen. Entries are freed at free times.
+       seen. The solver chooses when a receiver frees an entry.
      - Flow control, Link-up
    * - Grant, Grant with error and Retry only for a fetch id with a
        ReadUnique outstanding, one answer per ReadUnique, and on a held GNT
@@ -116,8 +116,8 @@ so that the depth reaches the events the property is about:
   the start cost the solver nothing. The ADD is sent in cycle 6, its Grant
   arrives in cycle 10 and the GrantAck leaves by cycle 12, so a start of 12
   cycles ends with the line Filling and the ADD not yet written. The ADD is
-  answered in cycle 17, so a start of 18 cycles ends with the line held
-  dirty and idle.
+  answered in cycle 17, so a start of 18 cycles ends with the ADD done and
+  the line held.
 
 .. list-table:: Tasks
    :header-rows: 1
@@ -216,9 +216,9 @@ the ports only through what it changes there:
   give-back (``last_write_given_back``, ``write_makes_dirty``), or the next
   hold after the refetch sees the old value (property 2).
 - A write to a slot that is Invalid or Fetching is overwritten by the fill,
-  which writes all 512 bits. It is seen only if the op that made it
-  answered with a value that is not from the hold, and property 2 catches
-  that only when that op is A and a later op to its address is B.
+  which writes all 512 bits. The write is then lost, and property 2 catches
+  that when the op that made it is A and the next write to its address is
+  B.
 
 What the port view leaves out is a stray write that no response and no
 give-back ever reads, such as one into a slot that is filled afterwards, or
@@ -249,61 +249,61 @@ The proof tasks run ``abc bmc3`` and the cover tasks ``smtbmc`` with yices.
      - depth
      - result
      - wall time
-     - CPU time
+     - process time
    * - ``responses``
      - bmc
      - 16
      - pass
-     - 6 min 56 s
-     - 5 min 10 s
+     - 2 min 59 s
+     - 4 min 28 s
    * - ``order``
      - bmc
      - 30
      - pass
-     - 19 min 3 s
-     - 18 min 40 s
+     - 6 min 46 s
+     - 15 min 20 s
    * - ``ownership``
      - bmc
      - 30
      - pass
-     - 16 min 3 s
-     - 16 min 13 s
+     - 5 min 32 s
+     - 10 min 30 s
    * - ``snoop_fill``
      - bmc
      - 40
      - pass
-     - 24 min 45 s
-     - 24 min 31 s
+     - 7 min 28 s
+     - 18 min 41 s
    * - ``snoop_held``
      - bmc
      - 46
      - pass
-     - 28 min 40 s
-     - 33 min 41 s
+     - 8 min 36 s
+     - 23 min 9 s
    * - ``reach_responses``
      - cover
      - 16
      - pass
-     - 7 min 21 s
-     - 6 min 1 s
+     - 3 min 5 s
+     - 5 min 9 s
    * - ``reach_order``
      - cover
      - 30
      - pass
-     - 5 min 7 s
-     - 3 min 3 s
+     - 5 min 12 s
+     - 9 min 18 s
    * - ``reach_ownership``
      - cover
      - 30
      - pass
-     - 5 min 52 s
-     - 5 min 43 s
+     - 5 min 59 s
+     - 13 min 0 s
    * - ``reach_snoop``
      - cover
      - 26
      - pass
-     - 11 min 16 s
-     - 8 min 36 s
+     - 4 min 41 s
+     - 7 min 23 s
 
 .. list-table:: First cycle of each covered event
    :header-rows: 1
@@ -367,22 +367,17 @@ Why each depth covers its property:
   checked when its deadline, cycle s + 25, lies within the depth, so depth
   40 checks the Snoops of cycles 13 and 14. These arrive between the Grant
   and the first op, with requests queued behind the fill.
-- ``snoop_held``: with the 18-cycle start the line is held dirty and idle.
-  Depth 46 checks the Snoops of cycles 18 to 20, with any requests sent
+- ``snoop_held``: with the 18-cycle start the line is held and its first
+  op done. Depth 46 checks the Snoops of cycles 18 to 20, with any requests sent
   from cycle 18 on, so a held line that is idle or has new requests in the
   pipeline or waiting when the Snoop arrives.
 
 The times are from one ``make formal`` with ``JOBS`` = 8 on the shared
-8-core machine under a load average of about 35, and the whole target took
-28 min 41 s. In that run ``reach_order`` and ``reach_ownership`` still held
-covers for a pair across a refetch and for an Evict, which lie past their
-depths. Those covers were removed and the two tasks were run again, and the
-table gives the second run. CPU time includes building the model, about 3
-minutes a task under that load. The target misses its budget of 10 minutes:
-``snoop_fill`` and ``snoop_held`` alone need about 25 and 30 minutes of CPU
-time, and a lower depth would no longer reach a Snoop's deadline. With
-``JOBS`` = 2 on two cores we estimate about an hour from the CPU times, which
-was not measured.
+8-core machine, under a load average of about 18 from other work. The whole
+target took 8 min 38 s. Process time is as sby reports it and includes
+building the model, about one minute a task. With ``JOBS`` = 2 under
+``taskset -c 0,1`` two tasks run at a time, and from the times above we
+expect between half an hour and an hour. That run was not made.
 
 What the proofs leave out
 -------------------------
@@ -452,4 +447,8 @@ the bind file in the testbench file list. All 119 passed and no property
 assertion fired. Together they checked 525,599 responses, 9,358
 same-address pairs, 106,324 give-backs and 37,631 snoop answers. The
 ``snoop_bound`` test measured 16 cycles at the default sizes and 13 at the
-small ones, against the bound of 25.
+small ones, against the bound of 25. After the last merge of the main
+branch the small build was built again and six of its tests (``random``,
+``snoop_bound``, ``evict_hits``, ``snoop_crosses_writeback``, ``drain`` and
+``fp_random``) passed with the properties bound. The other builds were not
+run again after that merge.
