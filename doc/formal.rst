@@ -447,7 +447,7 @@ the bind file in the testbench file list. All 119 passed and no property
 assertion fired. Together they checked 525,599 responses, 9,358
 same-address pairs, 106,324 give-backs and 37,631 snoop answers. The
 ``snoop_bound`` test measured 16 cycles at the default sizes and 13 at the
-small ones, against the bound of 25. After the last merge of the main
+small ones, against the bound of 25. After the merge of the area cuts from the main
 branch the small build was built again and six of its tests (``random``,
 ``snoop_bound``, ``evict_hits``, ``snoop_crosses_writeback``, ``drain`` and
 ``fp_random``) passed with the properties bound. The other builds were not
