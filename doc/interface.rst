@@ -60,6 +60,10 @@ the flits do not change with the parameters.
      - 40
      - 2 to ``LINES``/2
      - the evictor runs while Invalid plus Evicting lines are fewer than this
+   * - ``FILL_BUFS``
+     - 8
+     - 2 to 8, power of two
+     - fill buffers, and the GNT credits handed to the home
    * - ``BARRIERS``
      - 64
      - 2 to 64, power of two
@@ -69,7 +73,7 @@ the flits do not change with the parameters.
      - 2 to 32
      - wait monitor keys, before the limit by ``LINES`` below
 
-Fixed sizes: 8 fill buffers, 32 quiet cycles before idle gating. The wait
+Fixed sizes: 32 quiet cycles before idle gating. The wait
 monitor scales with the build. It has ``min(MONITOR_KEYS, LINES/2)`` keys and
 parks at most ``3 * ENTRIES / 4`` waits (32 keys and 96 waits at the default
 sizes), so a small build still keeps a quarter of its entries and half of its
@@ -1144,7 +1148,7 @@ fabric sends whenever it holds a request credit.
        parked on 32 keys of both kinds.
      - ``idle_power``
    * - snoop bound
-     - Snoop to response within 32 cycles, as stated under Snoops, for every
+     - Snoop to response within the 25 cycles stated under Snoops, for every
        snoop case.
      - ``snoop_bound``
 
