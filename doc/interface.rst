@@ -386,7 +386,7 @@ ERR_STATUS, returns no credit and is never counted as a barrier op.
      - ingress FIFO, one credit per entry
    * - home_gnt
      - in
-     - 8
+     - ``FILL_BUFS``
      - fill buffers, freed when the fill is written or at once for a Grant
        with error
    * - home_rsp
