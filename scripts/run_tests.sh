@@ -66,7 +66,7 @@ while read -r name build seed; do
     echo "PASS $name $build seed $seed"
   else
     failed=$((failed + 1))
-    if grep -qx "$name" <<< "$known"; then
+    if grep -qx -e "$name" -e "$name@$build" <<< "$known"; then
       echo "FAIL $name $build seed $seed (known issue)"
     else
       unexpected=$((unexpected + 1))
