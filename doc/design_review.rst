@@ -6,9 +6,10 @@ step, with its severity, the fix we took and the test or run that covers it.
 DR1 to DR14 were found before design work started and DR15 to DR20 in a second
 pass over the fixed architecture. DR21 to DR23 were found by tests, and DR24
 to DR31 while the FP adder, the sync engine and power control were designed.
-CR5 comes from the review of the closure changes, and DR32 to DR34 were found
-while the held barrier setup and parked waits off the clock were built. D1 to
-D3 are places where the design departs from the architecture those cases were
+CR1 to CR5 come from the review of the closure changes, DR32 to DR34 were
+found while the held barrier setup and parked waits off the clock were built,
+and IR1 to IR4 in the review of the issue-stage change before its RTL. D1 to
+D4 are places where the design departs from the architecture those cases were
 found against.
 
 Tests are top-level tests unless marked (unit). A test marked not written yet
@@ -321,6 +322,47 @@ specification.
        the copy, which drives nothing else.
      - ``make synth``. ``regs_fields`` and ``reset_first_cycle`` (PREADY in
        the first cycle after reset).
+   * - CR1
+     - Line L is picked every cycle and a snoop closes it in cycle c. The pick
+       of c is dropped in P2, but the pick of c+1 was made from a ready
+       vector that could not see the close, and the head bypass hands P2 the
+       op after the dropped one. That op issues after the close, the dropped
+       op is unlinked and never answered, and a released line is written.
+     - high
+     - P2 reads the picked line's record as well as the event registers. The
+       head bypass is taken only when the previous P2 issued, so a dropped op
+       is picked again first.
+     - ``close_stream_sweep`` (snoop moved a cycle at a time across streams
+       of 2, 8 and 48 ops), ``close_fp_hold``. Assertions
+       ``DroppedOpStaysHead`` and ``DroppedOpPickedFirst``.
+   * - CR2
+     - If the line records took events a cycle late, the evictor would evict
+       a line closed by a snoop in the cycle before, the release and the
+       WbAck would both free the slot, and two misses could share it.
+     - high
+     - The records take every event in the cycle it happens. Only the bits
+       that feed the pick lag them.
+     - ``close_small_random``, ``evict_hits`` and ``random`` on the small
+       build, with ``SpareCount`` and the ownership properties on.
+   * - CR3
+     - A Grant arrives and the home snoops the line at once. The fill's head
+       op reaches P2 after the close and is dropped, so the line is released
+       with no op done.
+     - high
+     - A fill's head op and the forced op are never dropped for a close, and
+       the release waits for them.
+     - ``close_after_grant`` (every offset from the first one the protocol
+       allows), ``snoop_between_grant_and_first_op``. Assertions
+       ``FillHeadNotDropped`` and ``ForcedNotDroppedForClose``.
+   * - CR4
+     - A ready vector a cycle late picks a line again after its last op or
+       fill head was taken, so every fill and every drained chain wastes one
+       or two picks, and the cold-line stream falls to 0.5 or lower.
+     - high
+     - The pick masks a line whose last op, fill head or forced op is in P2,
+       in that cycle and the next.
+     - ``cold_line_stream`` (0.519 per cycle, and the count of P2 drops in
+       its log).
    * - CR5
      - A barrier op that decode rejects, or any barrier op in a build without
        the engine, is counted at acceptance and never passes E2. The next
@@ -366,3 +408,65 @@ specification.
        busy.
      - ``idle_power`` (with 96 waits parked on 32 keys and lines held),
        ``idle_gate_races_parked``, ``drain_parked_gated``.
+   * - IR1
+     - Found in review of the issue-stage change. A one-op chain issues its
+       op in P2 in cycle t. If the mask cleared the ready bit only at the load
+       at the end of t+1, the pick of t+1 would take the line again, and P2 in
+       t+2 would issue the stale head a second time.
+     - high
+     - The mask gates the load at the end of the P2 cycle itself, and P2 also
+       checks that the chain is not empty.
+     - ``close_one_entry``, ``append_meets_last_issue``. Assertion
+       ``P2LineHasChain``. The pipeline model finds an empty P2 pick when the
+       mask is switched off.
+   * - IR2
+     - Found in review of the issue-stage change. With every pick bit a
+       cycle late, the forced op and a fill head would each issue a cycle
+       later, and the worst snoop case would grow from 25 to 26 cycles.
+     - high
+     - The Grant register and a snoop in its classify phase load their own
+       line's fill-ready and snoop-first bits in the cycle of the event,
+       through one decoder each. The forced op and the fill head keep their
+       cycle.
+     - ``snoop_bound`` (17 cycles), ``close_snoop_contended`` (19 cycles
+       worst seen), ``close_after_grant``. The formal snoop-bound tasks.
+   * - IR3
+     - Found in review of the issue-stage change. A count of held lines
+       cannot give STATUS.IDLE: a held line with no traffic must read idle,
+       and an Evicting line with an empty table must read busy.
+     - medium
+     - The held count feeds only the drain. IDLE and the gates' work keep the
+       directory's busy bit, registered from the line states.
+     - ``close_idle_status``, ``idle_power``, ``drain_idle_lines``.
+   * - IR4
+     - Found in review of the issue-stage change. A release counted a cycle
+       late in the Invalid and Evicting count could start an eviction that
+       was not needed when the count sat one below the low-water mark.
+     - low
+     - The release counts its slot as free in its own cycle and takes it back
+       a cycle later if the line refetches.
+     - ``SpareCount`` assertion under ``evict_hits`` and ``random`` on the
+       small build. No port-level test: the specification leaves the time of
+       an eviction free.
+   * - DR35
+     - Found by the mutant review. M05 was waived on the claim that no port
+       or assertion could show it. With the mutant, a paused evictor holds a
+       stale candidate whose tag copy still names the old line, and on resume
+       it can give back the slot under the wrong address.
+     - low
+     - The waiver was removed. The existing ``EvictLineIsTag`` assertion
+       catches the mutant.
+     - ``snoop_crosses_writeback`` (M05 in ``make mutants``).
+   * - D4
+     - The architecture lays out the whole top level at reduced sizes. At
+       the least legal sizes the top level still synthesizes to 64,164
+       cells flat (74,851 hierarchical), over the 40,000 the flow takes in
+       one piece and past the memory of the machine, because the execute
+       datapath, the ingress FIFO, the flit registers and the table's
+       arrays do not scale with the size parameters.
+     - medium
+     - ``make pnr`` lays out unit by unit at the reduced sizes from the one
+       config and SDC, which the requirements allow past 40,000 cells. The
+       glue logic of ``amu_top`` (about 1,900 cells) is not laid out. The
+       gate-level run uses the whole top level's synthesized netlist.
+     - ``make pnr``, ``make gls``.
