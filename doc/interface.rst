@@ -60,6 +60,10 @@ the flits do not change with the parameters.
      - 40
      - 2 to ``LINES``/2
      - the evictor runs while Invalid plus Evicting lines are fewer than this
+   * - ``FILL_BUFS``
+     - 8
+     - 2 to 8, power of two
+     - fill buffers, and the GNT credits handed to the home
    * - ``BARRIERS``
      - 64
      - 2 to 64, power of two
@@ -69,7 +73,7 @@ the flits do not change with the parameters.
      - 2 to 32
      - wait monitor keys, before the limit by ``LINES`` below
 
-Fixed sizes: 8 fill buffers, 32 quiet cycles before idle gating. The wait
+Fixed sizes: 32 quiet cycles before idle gating. The wait
 monitor scales with the build. It has ``min(MONITOR_KEYS, LINES/2)`` keys and
 parks at most ``3 * ENTRIES / 4`` waits (32 keys and 96 waits at the default
 sizes), so a small build still keeps a quarter of its entries and half of its
@@ -361,10 +365,12 @@ beat spends one. A receiver returns a credit by asserting its credit output
 for one cycle, one credit per cycle at most. There is no ready signal, so the
 request port accepts a flit in every cycle in which the fabric holds a credit.
 
-A request flit sent without a credit breaks this rule. If the ingress FIFO
-has a free entry the flit is taken in as usual. If the FIFO is full the flit
-is dropped, gets no response and sets the PROTOCOL bit of ERR_STATUS, and no
-credit is returned for it.
+A request flit sent without a credit breaks this rule. The unit counts the
+credits the fabric holds (credits handed out and not yet spent), and a flit
+that arrives while that count is zero is dropped, even if the ingress FIFO
+still has a free entry because a freed entry's credit has not been handed
+out yet. A dropped flit gets no response, sets the PROTOCOL bit of
+ERR_STATUS, returns no credit and is never counted as a barrier op.
 
 .. list-table::
    :header-rows: 1
@@ -380,7 +386,7 @@ credit is returned for it.
      - ingress FIFO, one credit per entry
    * - home_gnt
      - in
-     - 8
+     - ``FILL_BUFS``
      - fill buffers, freed when the fill is written or at once for a Grant
        with error
    * - home_rsp
@@ -1142,7 +1148,7 @@ fabric sends whenever it holds a request credit.
        parked on 32 keys of both kinds.
      - ``idle_power``
    * - snoop bound
-     - Snoop to response within 32 cycles, as stated under Snoops, for every
+     - Snoop to response within the 25 cycles stated under Snoops, for every
        snoop case.
      - ``snoop_bound``
 

@@ -23,6 +23,7 @@ class amu_tb_tests;
   line_addr_t next_line;
   bit [LINE_W-1:0] shadow[line_addr_t];
   bit protocol_errors_sent;  // the test sends messages the protocol forbids
+  int unsigned p2_drops;  // issue picks dropped in P2, sampled from the design for reports only
   int unsigned src_rr;
 
   function new(amu_tb_env env);
@@ -345,6 +346,7 @@ class amu_tb_tests;
 
   `include "amu_tb_tests_fp.svh"
   `include "amu_tb_tests_issue.svh"
+  `include "amu_tb_tests_close.svh"
   `include "amu_tb_tests_sync.svh"
 
   `include "amu_tb_tests_power.svh"
@@ -411,6 +413,13 @@ class amu_tb_tests;
       "same_line_fp_lanes": test_same_line_fp_lanes();
       "issue_hold_error_waiting": test_issue_hold_error_waiting();
       "fp_hold_other_line": test_fp_hold_other_line();
+      "close_stream_sweep": test_close_stream_sweep();
+      "close_fp_hold": test_close_fp_hold();
+      "close_after_grant": test_close_after_grant();
+      "close_small_random": test_close_small_random();
+      "close_one_entry": test_close_one_entry();
+      "close_snoop_contended": test_close_snoop_contended();
+      "close_idle_status": test_close_idle_status();
       "barrier_basic": test_barrier_basic();
       "barrier_generation_wrap": test_barrier_generation_wrap();
       "barrier_setup_race": test_barrier_setup_race();
@@ -1665,6 +1674,7 @@ class amu_tb_tests;
           to_ru / n, to_grant / n, env.home.gnt_credit_wait / n, to_rsp / n);
     end
     tb_measure("cold_line_ops_per_cycle", $sformatf("%0.3f", rate));
+    tb_measure("cold_line_p2_drops", $sformatf("%0d", p2_drops));
     tb_measure("cold_line_ops_per_cycle_after_256", $sformatf("%0.3f", spec_rate));
     finish(1'b0);
     if (rate < 0.5 || spec_rate < 0.5)
