@@ -145,6 +145,78 @@ pick mask and the FP hold, with 541,880 states. The pipeline model took 308 s, o
 limit of `make model`, so that target fails on time. Neither model covers the sync engine or power
 control.
 
+## Layout
+
+Even at its least sizes the whole top level synthesizes to 56,026 cells (`make gls`, flat), past the
+40,000 that the flow lays out in one piece on these machines. The execute datapath, the 8-entry ingress
+FIFO, the request table's small arrays (kept in flops below 4,096 bits) and the 561-bit flit registers
+do not shrink with the sizes. `make pnr` therefore lays out each unit on its own, from the same `syn/config.mk` and
+`syn/constraints.sdc`, with FP_EN and SYNC_EN at 1 and every datapath at its full width. Each unit takes
+its share of these sizes:
+
+| parameter | default | layout |
+|---|---|---|
+| `LINES` | 256 | 8 |
+| `ENTRIES` | 128 | 8 |
+| `FETCH_SLOTS` | 32 | 2 |
+| `WB_IDS` | 40 | 2 |
+| `EVICT_LOW_WATER` | 40 | 4 |
+| `FILL_BUFS` | 8 | 2 |
+| `BARRIERS` | 64 | 2 |
+| `MONITOR_KEYS` | 32 | 2 |
+
+- The units are synthesized flat. The five always-on units (ports, APB port, registers, power control
+  and reset synchronizer) are laid out together in `syn/amu_always_on.sv`, a block for layout only in
+  which each keeps its own ports.
+- The glue of `amu_top` itself (clock gates, the drain register and the unit enables) is not laid out.
+- A unit's ports get the top level's port delays, 20 % of the period at most and 5 % at least. That is
+  stricter than what the neighbouring units leave a port inside the top level.
+- The false path on `rst_ni` applies to the top level only, so a unit's reset release is timed.
+- The line store's core is sized at 25 % utilization, because its eight macros do not tile at 40 %.
+
+A unit passes with every net routed, no router DRC violation, and no negative setup or hold slack at
+the slow (WC) and fast (BC) corner at 1,876 ps. `syn/sta_final.tcl` times both corners on the extracted
+layout, and `scripts/pnr_report.py` collects the figures into `build/pnr_results.md`, failing on a
+missing report or a line it does not understand. Cells after layout include buffers and hold cells and
+leave out tap and filler cells.
+
+Figures from `make pnr`. The ingress and execute units were laid out from RTL that is unchanged in this
+release. The always-on block was laid out before the held barrier setup changed the ports, the APB port
+and the registers, so its row describes the earlier RTL.
+
+| unit | cells after synthesis | cells + macros after layout | nets routed | DRC | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | area (um2) | utilization (%) | peak memory (GB) | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| always_on (earlier RTL) | 3,227 | 4,976 + 0 | 5,681 of 5,681 | 0 | 649.2 / 0.0 | 4.9 / 0.0 | 913.0 / 0.0 | 34.7 / 0.0 | 544 | 51.8 | 2.5 | pass |
+| ingress | 8,376 | 9,030 + 0 | 9,393 of 9,393 | 0 | 526.3 / 0.0 | 21.5 / 0.0 | 925.2 / 0.0 | 42.0 / 0.0 | 1,317 | 42.9 | 3.8 | pass |
+| exec | 11,500 | 13,454 + 0 | 14,897 of 14,897 | 0 | 467.1 / 0.0 | 16.1 / 0.0 | 854.6 / 0.0 | 31.7 / 0.0 | 1,503 | 45.2 | 4.5 | pass |
+
+Slack is given as worst slack and total negative slack. The line store, the request table, the sync
+engine, the line directory, the coherent requester and the always-on block on the current RTL have not
+been laid out yet.
+
+## Gate-level run
+
+`make gls` synthesizes the whole top level at the layout sizes (no layout) and runs
+`dv/gls/amu_gls_tb.sv` on the netlist in Icarus, with the ASAP7 cell models and
+`syn/models/fakeregfile_128x64.v`, whose pins match the macro's Liberty view. No flop or RAM word has an
+initial value. The bench has its own home model and reference model, including an FP32 adder written
+from IEEE 754. Its one test covers:
+
+- a miss with a fill, then hits of every integer opcode, each answered within 6 cycles;
+- FP32 adds, and back-to-back ops to one word through the forwarding paths;
+- a snoop of the dirty line, whose data must equal the model's line, and the refetch after it;
+- barrier arrivals up to a completion and past it;
+- an error response, its interrupt and the clearing of its status bit.
+
+It also fails if any valid, credit or link-up output, PREADY, PSLVERR or irq_o is unknown at any cycle
+after reset, or high during reset. `make gls-rtl` runs the same bench on the RTL in Verilator, because
+Icarus cannot read the RTL (it does not take `inside`). Neither target runs in CI.
+
+| target | result |
+|---|---|
+| `make gls` | pass: 33 requests in 377 cycles, every control output known from the first cycle after reset and low in reset |
+| `make gls-rtl` | pass: the same 33 requests in 377 cycles, on random initial state with five seeds |
+
 ## Known issues
 
 Tests listed in `dv/known_issues.list` run in every `make test` and are reported, but do not fail it.
@@ -153,6 +225,7 @@ Tests listed in `dv/known_issues.list` run in every `make test` and are reported
 |---|---|
 | `reset_first_cycle` on the small build | the first request after reset reaches the port 12 cycles after the first request credit instead of the next cycle. The default build passes. Not yet diagnosed, so it is listed as a known failing test |
 | 533 MHz at the slow corner | missed by 1.1 ps at one endpoint of `u_line_dir` (`make synth`, before placement), on the path from a snoop tracker's phase register through the release into a line state flop. This is the third attempt at the clock: the first missed by 115.7 ps and the second by 108.2 ps, on paths that are gone |
+| layout | the whole top level is 56,026 cells at its least sizes, so it is laid out unit by unit. The ingress and execute units pass on this release's RTL. The always-on block passed on the RTL before the held barrier setup. The line store, request table, sync engine, line directory and coherent requester, and the always-on block on the current RTL, have not been laid out. The glue of `amu_top` is not laid out by `make pnr` |
 | sync engine area | 33,209 cells in `make synth` (35,654 alone, `make synth-sync`), against a target of 20,000. The 64 barrier records stay in flops with two read and two write ports, because the op in E2 reads and writes its record in one cycle. The design notes say what moving them to a register file needs |
 | line directory area | 170,736 cells. The tag CAM alone is about 68,000 and the line records most of the rest, since a fully associative search of 256 lines keeps them in flops. The issue-stage change moved cells between structures but did not reduce the total |
 | pipeline model run time | 308 s against the five-minute limit of `make model`, with no error found. The model still has to be cut down, for example by limiting the FP hold input |
