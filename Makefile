@@ -22,7 +22,8 @@ COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/cov
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
   -j 2 --build-jobs 2 -O2 $(COV_FLAGS)
 
-.PHONY: all lint elab test test-one sim unit coverage model formal mutants synth synth-sync pnr clean
+.PHONY: all lint elab test test-one sim unit coverage model formal mutants synth synth-sync pnr pnr-unit
+.PHONY: pnr-report gls-synth gls gls-rtl clean
 all: lint test elab
 
 # The file list is rewritten so that a mutant's copy of rtl/ can stand in.
@@ -170,20 +171,84 @@ model:
 	done
 
 # SYNTHESIS AND LAYOUT (outside CI)
-FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(CURDIR)/$(BUILD_DIR)/flow
+# make synth takes the default sizes. At the reduced sizes below the whole top
+# level is far over what the flow lays out in one piece, so make pnr lays out
+# each unit on its own, with the same config and SDC and its share of the
+# sizes, in a work area of its own. The always-on units share one block.
+PNR_SIZES := FP_EN 1 SYNC_EN 1 LINES 8 ENTRIES 8 FETCH_SLOTS 2 WB_IDS 2 EVICT_LOW_WATER 4 \
+  FILL_BUFS 2 BARRIERS 2 MONITOR_KEYS 2
+PNR_UNITS := line_store always_on ingress exec req_table sync line_dir coh_req
+PNR_PARAMS_line_store := LINES 8
+PNR_PARAMS_always_on := FP_EN 1 SYNC_EN 1 FILL_BUFS 2
+PNR_PARAMS_ingress := FP_EN 1 SYNC_EN 1 BARRIERS 2
+PNR_PARAMS_exec := FP_EN 1 SYNC_EN 1 LINES 8
+PNR_PARAMS_req_table := ENTRIES 8
+PNR_PARAMS_sync := LINES 8 ENTRIES 8 BARRIERS 2 MONITOR_KEYS 2
+PNR_PARAMS_line_dir := LINES 8 EVICT_LOW_WATER 4 FP_EN 1
+PNR_PARAMS_coh_req := LINES 8 FETCH_SLOTS 2 WB_IDS 2 FILL_BUFS 2
+# The eight register-file macros of the line store only tile in a larger core.
+PNR_UTILIZATION_line_store := 25
+PNR_WORK := $(CURDIR)/$(BUILD_DIR)/pnr
+FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+SYNTH_FLOW = $(FLOW_MAKE) WORK_HOME=$(CURDIR)/$(BUILD_DIR)/flow
+UNIT_FLOW = $(FLOW_MAKE) WORK_HOME=$(PNR_WORK)/$(UNIT) DESIGN_NAME=amu_$(UNIT) \
+  VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(UNIT))" SYNTH_HIERARCHICAL=0 \
+  $(addprefix CORE_UTILIZATION=,$(PNR_UTILIZATION_$(UNIT)))
 
 synth:
-	$(FLOW_MAKE) synth
-	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl
 
 # The sync engine alone at full size, from the same config and SDC, for its area.
 synth-sync:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD_DIR)/flow_sync DESIGN_NAME=amu_sync DESIGN_NICKNAME=amu_sync synth
 
+# Every unit runs, and the target fails if any of them misses.
 pnr:
-	$(FLOW_MAKE)
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
+
+pnr-unit:
+	$(UNIT_FLOW)
+	rm -f $(PNR_WORK)/$(UNIT)/reports/asap7/amu/base/amu_signoff.rpt
+	$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_final.tcl
+
+pnr-report:
+	@scripts/pnr_report.py $(foreach unit,$(PNR_UNITS),$(unit)=$(PNR_WORK)/$(unit)) | \
+	  tee $(BUILD_DIR)/pnr_results.md
+
+# GATE-LEVEL RUN (outside CI)
+# The whole top level at the reduced sizes, synthesized only, runs in Icarus
+# from unknown state. gls-rtl runs the same bench on the RTL in Verilator,
+# because Icarus cannot read the RTL.
+GLS_WORK := $(PNR_WORK)/top
+GLS_NETLIST := $(GLS_WORK)/results/asap7/amu/base/1_2_yosys.v
+GLS_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_PARAMS := $(shell echo $(PNR_SIZES) | awk '{ for (i = 1; i < NF; i += 2) printf "-G%s=%s ", $$i, $$(i + 1) }')
+
+gls-synth:
+	$(FLOW_MAKE) WORK_HOME=$(GLS_WORK) VERILOG_TOP_PARAMS="$(PNR_SIZES)" SYNTH_HIERARCHICAL=0 synth
+
+gls: gls-synth dv/gls/amu_gls_tb.sv syn/models/fakeregfile_128x64.v
+	@mkdir -p $(BUILD_DIR)/gls
+	iverilog -g2012 -DAMU_GLS_NETLIST -s amu_gls_tb -o $(BUILD_DIR)/gls/amu_gls.vvp \
+	  dv/gls/amu_gls_tb.sv syn/models/fakeregfile_128x64.v $(GLS_NETLIST) $(GLS_CELLS) \
+	  2> $(BUILD_DIR)/gls/iverilog.log || { tail -20 $(BUILD_DIR)/gls/iverilog.log; exit 1; }
+	vvp -n $(BUILD_DIR)/gls/amu_gls.vvp | tee $(BUILD_DIR)/gls/amu_gls.log
+	@grep -q "^amu_gls_tb: PASS" $(BUILD_DIR)/gls/amu_gls.log
+
+gls-rtl: $(RTL_LIST) dv/gls/amu_gls_tb.sv
+	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -f $(RTL_LIST) dv/gls/amu_gls_tb.sv --top-module amu_gls_tb \
+	  $(filter-out -GFP_EN=% -GSYNC_EN=%,$(GLS_PARAMS)) -Mdir $(BUILD_DIR)/gls_rtl > $(BUILD_DIR)/gls_rtl.log 2>&1 || \
+	  { tail -40 $(BUILD_DIR)/gls_rtl.log; exit 1; }
+	$(BUILD_DIR)/gls_rtl/Vamu_gls_tb +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD_DIR)/gls_rtl/amu_gls.log
+	@grep -q "^amu_gls_tb: PASS" $(BUILD_DIR)/gls_rtl/amu_gls.log
 
 # MUTANTS
 mutants:
