@@ -459,11 +459,10 @@ specification.
      - ``snoop_crosses_writeback`` (M05 in ``make mutants``).
    * - D4
      - The architecture lays out the whole top level at reduced sizes. At
-       the least legal sizes the top level still synthesizes to 64,164
-       cells flat (74,851 hierarchical), over the 40,000 the flow takes in
-       one piece and past the memory of the machine, because the execute
-       datapath, the ingress FIFO, the flit registers and the table's
-       arrays do not scale with the size parameters.
+       the least legal sizes the top level still synthesizes to 56,026
+       cells flat, over the 40,000 the flow takes in one piece, because the
+       execute datapath, the ingress FIFO, the flit registers and the
+       table's arrays do not scale with the size parameters.
      - medium
      - ``make pnr`` lays out unit by unit at the reduced sizes from the one
        config and SDC, which the requirements allow past 40,000 cells. The
