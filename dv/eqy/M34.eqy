@@ -8,7 +8,6 @@ read_slang -DSYNTHESIS gate/amu_pkg.sv gate/amu_wait_monitor.sv --top amu_wait_m
 prep -top amu_wait_monitor
 memory_map
 
-[strategy sby]
-use sby
+[strategy sat]
+use sat
 depth 2
-engine smtbmc bitwuzla
