@@ -668,7 +668,10 @@ and the front buffers, which are the head register of the ingress FIFO and
 the snoop capture register. amu_apb_port completes APB transfers and
 registers the read data. With amu_reset_sync and amu_power_ctrl these are
 the only instances on ``clk_i``. Every other instance directly under amu_top
-runs on the clock of one amu_clock_gate (``g_gate[i].u_clock_gate``). The one
+runs on the clock of one amu_clock_gate (``g_gate[i].u_clock_gate``). Inside
+the coherent requester, each fill buffer, fetch slot, writeback id and
+GrantAck queue entry has a further amu_clock_gate of its own on that unit
+clock, in place of a load enable on its flops. The one
 flop in amu_top itself is the barrier-op count for the sync engine, which is
 always on.
 
