@@ -184,13 +184,11 @@ layout, and `scripts/pnr_report.py` collects the figures into `build/pnr_results
 missing report or a line it does not understand. Cells after layout include buffers and hold cells and
 leave out tap and filler cells.
 
-Figures from `make pnr`. The ingress and execute units were laid out from RTL that has not changed
-since. The always-on block was laid out before the held barrier setup changed the ports, the APB port
-and the registers, so its row describes the earlier RTL.
+Figures from `make pnr`, each unit laid out from the current RTL.
 
 | unit | cells after synthesis | cells + macros after layout | nets routed | DRC | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | area (um2) | utilization (%) | peak memory (GB) | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| always_on (earlier RTL) | 3,227 | 4,976 + 0 | 5,681 of 5,681 | 0 | 649.2 / 0.0 | 4.9 / 0.0 | 913.0 / 0.0 | 34.7 / 0.0 | 544 | 51.8 | 2.5 | pass |
+| always_on | 3,176 | 4,914 + 0 | 5,619 of 5,619 | 0 | 586.8 / 0.0 | 8.3 / 0.0 | 890.8 / 0.0 | 34.7 / 0.0 | 530 | 52.2 | 2.3 | pass |
 | ingress | 8,376 | 9,030 + 0 | 9,393 of 9,393 | 0 | 526.3 / 0.0 | 21.5 / 0.0 | 925.2 / 0.0 | 42.0 / 0.0 | 1,317 | 42.9 | 3.8 | pass |
 | exec | 11,500 | 13,454 + 0 | 14,897 of 14,897 | 0 | 467.1 / 0.0 | 16.1 / 0.0 | 854.6 / 0.0 | 31.7 / 0.0 | 1,503 | 45.2 | 4.5 | pass |
 
@@ -199,8 +197,7 @@ found no tiling for its eight macros at 40 % utilization. The second stopped in 
 at the hold buffer limit after 447 buffers, with 802 macro data and mask pins failing hold by up to
 143.95 ps before repair and 102.6 ps after. Those pins are driven straight from the unit's ports, whose
 5 % minimum input delay does not cover the clock tree's insertion delay to the macros. The request
-table, the sync engine, the line directory, the coherent requester and the always-on block on the
-current RTL have not been laid out yet.
+table, the sync engine, the line directory and the coherent requester have not been laid out yet.
 
 ## Gate-level run
 
@@ -233,7 +230,7 @@ Tests listed in `dv/known_issues.list` run in every `make test` and are reported
 |---|---|
 | `reset_first_cycle` on the small build | the first request after reset reaches the port 12 cycles after the first request credit instead of the next cycle. The default build passes. Not yet diagnosed, so it is listed as a known failing test |
 | 533 MHz at the slow corner | missed by 1.1 ps at one endpoint of `u_line_dir` (`make synth`, before placement), on the path from a snoop tracker's phase register through the release into a line state flop. This is the third attempt at the clock: the first missed by 115.7 ps and the second by 108.2 ps, on paths that are gone |
-| layout | the whole top level is 56,026 cells at its least sizes, so it is laid out unit by unit. The ingress and execute units pass on the current RTL. The always-on block passed on the RTL before the held barrier setup. The line store misses hold at CTS on its port-to-macro paths, by 102.6 ps after repair, after two attempts. The request table, sync engine, line directory and coherent requester, and the always-on block on the current RTL, have not been laid out. The glue of `amu_top` is not laid out by `make pnr` |
+| layout | the whole top level is 56,026 cells at its least sizes, so it is laid out unit by unit. The ingress, execute and always-on units pass on the current RTL. The line store misses hold at CTS on its port-to-macro paths, by 102.6 ps after repair, after two attempts. The request table, sync engine, line directory and coherent requester have not been laid out. The glue of `amu_top` is not laid out by `make pnr` |
 | sync engine area | 33,209 cells in `make synth` (35,654 alone, `make synth-sync`), against a target of 20,000. The 64 barrier records stay in flops with two read and two write ports, because the op in E2 reads and writes its record in one cycle. The design notes say what moving them to a register file needs |
 | line directory area | 170,736 cells. The tag CAM alone is about 68,000 and the line records most of the rest, since a fully associative search of 256 lines keeps them in flops. The issue-stage change moved cells between structures but did not reduce the total |
 | pipeline model run time | 308 s against the five-minute limit of `make model`, with no error found. The model still has to be cut down, for example by limiting the FP hold input |
