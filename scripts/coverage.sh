@@ -18,7 +18,7 @@ while read -r name build seed; do
   dat=$cov_dir/data/${name}_${build}_${seed}.dat
   if [ -s "$dat" ]; then
     files+=("$dat")
-  elif grep -qx "$name" <<< "$known"; then
+  elif grep -qx -e "$name" -e "$name@$build" <<< "$known"; then
     echo "coverage: no data from $name $build seed $seed (known issue)"
   else
     echo "coverage: FAIL no data from $name $build seed $seed ($dat)"
