@@ -102,6 +102,7 @@ module amu_ports
   req_count_t    credits_q;  // freed entries whose credit has not been returned
   logic          push;
   logic          pop;
+  logic          pop_q;  // entry freed last cycle, not yet in credits_q
   logic          head_free;
   logic          head_load;
   req_count_t    occupancy;
@@ -120,7 +121,8 @@ module amu_ports
   // A flit sent while the fabric holds no credit breaks the credit protocol.
   // It is dropped and counted as a protocol error, so the credit count stays
   // exact and the barrier order never counts it.
-  assign overrun = fab_req_valid_i && ((credits_q + occupancy) >= req_count_t'(DEPTH));
+  assign overrun = fab_req_valid_i
+                   && ((credits_q + req_count_t'(pop_q) + occupancy) >= req_count_t'(DEPTH));
   assign taken = fab_req_valid_i && !overrun;
   assign credit_return = taken && (fab_req_flit_i.opcode == OP_CREDIT_RETURN);
   assign push = taken && !credit_return;
@@ -177,21 +179,25 @@ module amu_ports
   // REQUEST CREDITS
   // The counter starts full, so the first credits after link-up are the
   // initial grant. A drain keeps every credit that comes back.
-  // credits_q is declared with the front buffer, which checks it.
+  // credits_q and pop_q are declared with the front buffer, which checks them.
+  // A popped entry is counted from pop_q, a cycle late, to keep the I2 stall
+  // and dec_ready_o out of the counter and the credit output.
   req_count_t credits_d;
   req_count_t freed;
   logic       credit_q;
   logic       credit_d;
 
-  assign freed = req_count_t'(pop) + req_count_t'(credit_return);
+  assign freed = req_count_t'(pop_q) + req_count_t'(credit_return);
   assign credit_d = fab_link_up_q && !drain_i && ((credits_q != '0) || (freed != '0));
   assign credits_d = credits_q + freed - req_count_t'(credit_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pop_q     <= 1'b0;
       credits_q <= req_count_t'(DEPTH);
       credit_q  <= 1'b0;
     end else begin
+      pop_q     <= pop;
       credits_q <= credits_d;
       credit_q  <= credit_d;
     end
@@ -374,8 +380,9 @@ module amu_ports
 
   // Credit protocol: only a flit on a credit the fabric holds is taken in.
   `AMU_ASSERT(TakenHasRoom, push |-> !full)
-  `AMU_ASSERT(TakenHasCredit, taken |-> int'(credits_q) + int'(occupancy) < DEPTH)
-  `AMU_ASSERT(CreditsBounded, int'(credits_q) + int'(occupancy) <= DEPTH)
+  `AMU_ASSERT(TakenHasCredit, taken |-> int'(credits_q) + int'(pop_q) + int'(occupancy) < DEPTH)
+  `AMU_ASSERT(CreditsBounded, int'(credits_q) + int'(pop_q) + int'(occupancy) <= DEPTH)
+  `AMU_ASSERT(TakenOnlyLinkedUp, taken |-> fab_link_up_q)
   `AMU_ASSERT(CreditOnlyLinkedUp, fab_req_credit_o |-> $past(fab_link_up_q) && !$past(drain_i))
   `AMU_ASSERT(RspCreditNotNegative, rsp_spend_i |-> rsp_credits_q != '0)
   `AMU_ASSERT(RspCreditNoOverflow, rsp_gain && !rsp_spend_i |-> rsp_credits_q != '1)
@@ -386,6 +393,7 @@ module amu_ports
   `AMU_ASSERT(HeadHeldUntilPop, head_valid_q && !head_pop_i |=> head_valid_q && $stable(head_q))
   `AMU_ASSERT(NoCreditReturnHeld, head_valid_q |-> (head_q.opcode != OP_CREDIT_RETURN))
   `AMU_ASSERT(HomeMeansEmpty, credits_home_o |-> !head_valid_q)
+  `AMU_ASSERT(HomeMeansNoFreedEntry, credits_home_o |-> !pop_q)
 
   // Home inbound channels
   `AMU_ASSERT(GntHeldRange, gnt_held_q <= gnt_count_t'(GNT_CREDITS))
@@ -395,7 +403,7 @@ module amu_ports
   `AMU_COVER(FifoFull, full)
   `AMU_COVER(FlitWithoutCredit, overrun)
   `AMU_COVER(BypassIntoHead, push && !head_valid_q)
-  `AMU_COVER(PopAndCreditReturn, pop && credit_return)
+  `AMU_COVER(PopAndCreditReturn, pop_q && credit_return)
   `AMU_COVER(BeatWhileGated, (gnt_take_o || rsp_take_o) && !coh_en_i)
 
 endmodule
