@@ -23,6 +23,8 @@ module amu_evictor
     input logic i1_valid_i,
     input line_addr_t i1_line_i,
     input logic evict_ready_i,
+    input logic pin_valid_i,  // snoop in classify pins its line
+    input slot_t pin_slot_i,
     output logic [LINES-1:0] use_clear_o,
     output amu_evict_req_t evict_o  // the line is Evicting from this cycle
 );
@@ -144,11 +146,13 @@ module amu_evictor
 
   // STAGE B CHECK AND SEND
   // The candidate is checked against this cycle's records and against the
-  // request now in I1, which pins its line.
+  // request now in I1, which pins its line. The snoop pin arrives late, so it
+  // is compared with the held slot here and stays out of evict_ok_i.
   always_comb begin
     evict_o = '0;
     evict_o.valid     = hold_valid_q && run_i && evict_ready_i && evict_ok_i[hold_slot_q]
-        && !hold_busy && !(i1_valid_i && (i1_line_i == hold_tag));
+        && !hold_busy && !(i1_valid_i && (i1_line_i == hold_tag))
+        && !(pin_valid_i && (slot_idx_t'(pin_slot_i) == hold_slot_q));
     evict_o.slot = slot_t'(hold_slot_q);
     evict_o.line_addr = hold_tag;
     evict_o.dirty = dirty_i[hold_slot_q];
@@ -159,6 +163,8 @@ module amu_evictor
   `AMU_ASSERT(EvictCandidateIdle, evict_o.valid |-> evict_ok_i[hold_slot_q] && !hold_busy)
   `AMU_ASSERT(EvictOnlyWhenReady, evict_o.valid |-> evict_ready_i && run_i)
   `AMU_ASSERT(EvictNotInI1, evict_o.valid && i1_valid_i |-> i1_line_i != evict_o.line_addr)
+  `AMU_ASSERT(EvictNotSnoopPinned,
+              evict_o.valid && pin_valid_i |-> slot_idx_t'(pin_slot_i) != hold_slot_q)
   `AMU_ASSERT_KNOWN(EvictValidKnown, evict_o.valid)
 
   `AMU_COVER(EvictSent, evict_o.valid)

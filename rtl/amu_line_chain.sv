@@ -378,8 +378,8 @@ module amu_line_chain
     end
   end
 
-  // An allocated slot is Invalid, so its chain is empty and needs no link.
-  assign link_o = (|(add_oh_i & nonempty_q)) || (err_add_i && err_nonempty_q);
+  // A request in I2 whose chain is not empty always appends, so the link reads flops only.
+  assign link_o = i2_valid_i && (i2_side_i ? err_nonempty_q : (|(i2_oh_i & nonempty_q)));
   always_comb begin
     link_prev_o = '0;
     for (int s = 0; s < LINES; s++) begin
@@ -605,6 +605,7 @@ module amu_line_chain
                             && p2_head_q == $past(p2_head_q))
   `AMU_ASSERT(FastOnlyWithEmptyChain,
               i2_fast && !i2_side_i |-> !nonempty_q[slot_idx_t'(i2_slot_i)] && i2_fast_ok_i)
+  `AMU_ASSERT(LinkOnAppend, link_o == ((|(add_oh_i & nonempty_q)) || (err_add_i && err_nonempty_q)))
   `AMU_ASSERT(AddOneLine, $onehot0(add_oh_i) && !(err_add_i && (|add_oh_i)))
   `AMU_ASSERT_KNOWN(IssueValidKnown, issue_o.valid)
   `AMU_ASSERT_KNOWN(P2HeadKnown, p2_head_q)

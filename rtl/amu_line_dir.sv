@@ -142,7 +142,6 @@ module amu_line_dir
   slot_t snp_release_slot;
   amu_fetch_req_t snp_refetch;
   logic snp_refetch_taken;
-  logic [LINES-1:0] snp_pin;
   logic [LINES-1:0] close_oh;
   logic [LINES-1:0] force_oh;
   logic [LINES-1:0] release_oh;
@@ -352,6 +351,15 @@ module amu_line_dir
   );
 
   // SNOOPS
+  // The chain bit is read only for the line a snoop gives up. That line is
+  // closed, so none of its ops issues and the fast path never takes a request
+  // for it. Its chain after this cycle is therefore the chain now or the
+  // request in I2, both from flops, which keeps the fast-path decision out of
+  // the tracker phases.
+  logic [LINES-1:0] snp_chain;
+
+  assign snp_chain = nonempty_q | i2_pin;
+
   amu_snoop #(
       .LINES (LINES),
       .STAGES(STAGES)
@@ -381,7 +389,7 @@ module amu_line_dir
       .close_slot_o    (snp_close_slot),
       .release_valid_o (snp_release),
       .release_slot_o  (snp_release_slot),
-      .chain_i         (nonempty_d),
+      .chain_i         (snp_chain),
       .refetch_o       (snp_refetch),
       .refetch_taken_i (snp_refetch_taken),
       .hold_o          (hold),
@@ -397,8 +405,7 @@ module amu_line_dir
 
   // The pin, close and force share the classify slot and one decoder.
   assign classify_oh = slot_bit(1'b1, slot_idx_t'(snp_pin_slot));
-  assign snp_pin = snp_pin_valid ? classify_oh : '0;
-  assign snoop_step = snp_lookup_i.valid || snp_pin_valid;
+  assign snoop_step  = snp_lookup_i.valid || snp_pin_valid;
 
   // A classify that will set the forced op gives its line the first bit at
   // once, from registers only. A line with an op in flight or one that may
@@ -423,13 +430,15 @@ module amu_line_dir
   // evictor checks its candidates against the ops in flight itself.
   logic [LINES-1:0] evict_ok;
   logic [LINES-1:0] use_clear;
+  amu_evict_req_t evict_take;  // the line is Evicting from this cycle
+  amu_evict_req_t evict_q;
 
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
       held[s]  = is_held(state_q[s]);
       dirty[s] = state_q[s] == LINE_UNIQUE_DIRTY;
     end
-    evict_ok = held & ~nonempty_q & ~closed_q & ~i2_pin & ~snp_pin & ~keyed_i;
+    evict_ok = held & ~nonempty_q & ~closed_q & ~i2_pin & ~keyed_i;
   end
 
   amu_evictor #(
@@ -449,9 +458,26 @@ module amu_line_dir
       .i1_valid_i   (dec_valid_i || snp_lookup_i.valid),
       .i1_line_i    (cam_key),
       .evict_ready_i(evict_ready_i),
+      .pin_valid_i  (snp_pin_valid),
+      .pin_slot_i   (snp_pin_slot),
       .use_clear_o  (use_clear),
-      .evict_o      (evict_o)
+      .evict_o      (evict_take)
   );
+
+  // EVICTION REQUEST
+  // The request reaches the coherent requester a cycle after its line turns
+  // Evicting, which keeps the snoop pin and the candidate check off the
+  // writeback queue. The evictor was told ready only if a writeback id
+  // stays free for it in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_q <= '0;
+    end else begin
+      evict_q <= evict_take;
+    end
+  end
+
+  assign evict_o = evict_q;
 
   // EVENTS OF THIS CYCLE
   assign alloc_oh = slot_bit(i2_alloc, alloc_slot_q);
@@ -464,7 +490,7 @@ module amu_line_dir
   assign fail_line_o.line_addr = grant_i.line_addr;
   assign evt_oh = slot_bit(line_evt_i.valid, slot_idx_t'(line_evt_i.slot));
   assign wb_oh = slot_bit(wb_ack_i.valid, slot_idx_t'(wb_ack_i.slot));
-  assign evict_oh = slot_bit(evict_o.valid, slot_idx_t'(evict_o.slot));
+  assign evict_oh = slot_bit(evict_take.valid, slot_idx_t'(evict_take.slot));
 
   // FAILED LINE RELEASE
   // The last ERR_FETCH op of a failed line leaves E5 with nothing behind it.
@@ -606,12 +632,12 @@ module amu_line_dir
   // The release is decided late, so it counts its slot as free at once and
   // takes it back a cycle later if a chain left on it made it fetch again.
   // The count can only run one high for a cycle, which delays an eviction.
-  assign spare_d = spare_q + count_t'(evict_o.valid) + count_t'(cleanup) + count_t'(snp_release)
-      - count_t'(release_q && refetching[release_slot_q])
+  assign spare_d = spare_q + count_t'(evict_take.valid) + count_t'(cleanup)
+      + count_t'(snp_release) - count_t'(release_q && refetching[release_slot_q])
       - count_t'(i2_alloc) - count_t'(wb_refetch);
 
   assign held_count_d = held_count_q + count_t'(line_evt_i.valid && line_evt_i.fill)
-      - count_t'(evict_o.valid) - count_t'(snp_release);
+      - count_t'(evict_take.valid) - count_t'(snp_release);
 
   assign refetch_valid_d = wb_refetch;
   assign refetch_slot_d = slot_idx_t'(wb_ack_i.slot);
@@ -640,6 +666,8 @@ module amu_line_dir
   );
 
   // FETCH
+  // A miss drives its slot and line whether it allocates or not, so the late
+  // allocation decision reaches only the valid bit.
   always_comb begin
     fetch_o = '0;
     if (refetch_valid_q) begin
@@ -648,8 +676,8 @@ module amu_line_dir
       fetch_o.line_addr = refetch_line;
     end else if (snp_refetch.valid) begin
       fetch_o = snp_refetch;
-    end else if (i2_alloc) begin
-      fetch_o.valid     = 1'b1;
+    end else begin
+      fetch_o.valid     = i2_alloc;
       fetch_o.slot      = slot_t'(alloc_slot_q);
       fetch_o.line_addr = i2_line_q;
     end
@@ -714,7 +742,8 @@ module amu_line_dir
     end
   end
 
-  assign busy_o = busy_q;
+  // The eviction request still in its register keeps both units clocked.
+  assign busy_o = busy_q || evict_q.valid;
   assign held_o = held_count_q != '0;
 
 
@@ -781,11 +810,15 @@ module amu_line_dir
   `AMU_ASSERT(FillWithHead, issue_o.valid && issue_o.fill |-> line_issue && !failed_q[issue_idx])
   `AMU_ASSERT(FilledLineQuiet, line_issue && state_q[issue_idx] == LINE_FILLING |-> issue_o.fill)
   `AMU_ASSERT(AllocChainEmpty, i2_alloc |-> !nonempty_q[alloc_slot_q])
-  `AMU_ASSERT(EvictHeldIdle, evict_o.valid |-> evict_ok[slot_idx_t'(evict_o.slot)])
-  `AMU_ASSERT(EvictNotPinned, evict_o.valid |-> !i2_pin[slot_idx_t'(evict_o.slot)])
-  `AMU_ASSERT(EvictNotInFlight, evict_o.valid |-> !inflight[slot_idx_t'(evict_o.slot)])
+  `AMU_ASSERT(EvictHeldIdle, evict_take.valid |-> evict_ok[slot_idx_t'(evict_take.slot)])
+  `AMU_ASSERT(EvictNotPinned, evict_take.valid |-> !i2_pin[slot_idx_t'(evict_take.slot)])
+  `AMU_ASSERT(EvictNotInFlight, evict_take.valid |-> !inflight[slot_idx_t'(evict_take.slot)])
   `AMU_ASSERT(HeldCount, held_count_q == held_total)
-  `AMU_ASSERT(EvictWhenReady, evict_o.valid |-> evict_ready_i)
+  `AMU_ASSERT(EvictWhenReady, evict_take.valid |-> evict_ready_i)
+  `AMU_ASSERT(EvictRequestEvicting,
+              evict_o.valid |-> state_q[slot_idx_t'(evict_o.slot)] == LINE_EVICTING)
+  `AMU_ASSERT(EvictRequestDirty,
+              evict_o.valid |-> evict_o.dirty == evict_dirty_q[slot_idx_t'(evict_o.slot)])
   `AMU_ASSERT(
       GrantToFetching,
       grant_i.valid |-> state_q[slot_idx_t'(grant_i.slot)] == LINE_FETCHING && !failed_q[slot_idx_t'(grant_i.slot)])
@@ -813,12 +846,15 @@ module amu_line_dir
   `AMU_ASSERT(NoFastToClosed, i2_fast && !i2_side |-> !closed_q[i2_slot_q])
   `AMU_ASSERT(CloseOpenLine, snp_close |-> !closed_q[slot_idx_t'(snp_close_slot)])
   `AMU_ASSERT(ReleaseClosedHeld, snp_release |-> release_closed && release_held)
-  `AMU_ASSERT(EvictNotClosed, evict_o.valid |-> !closed_q[slot_idx_t'(evict_o.slot)])
+  `AMU_ASSERT(ReleaseChainNext, snp_release |-> snp_chain[release_idx] == nonempty_d[release_idx])
+  `AMU_ASSERT(EvictNotClosed, evict_take.valid |-> !closed_q[slot_idx_t'(evict_take.slot)])
+  `AMU_ASSERT(EvictNotSnoopPinned,
+              evict_take.valid && snp_pin_valid |-> evict_take.slot != snp_pin_slot)
   `AMU_ASSERT(NoFetchOfLookedUpLine, snp_lookup_i.valid |-> !dec_ready_o)
   `AMU_ASSERT_KNOWN(DecReadyKnown, dec_ready_o)
   `AMU_ASSERT_KNOWN(IssueValidKnown, issue_o.valid)
   `AMU_ASSERT_KNOWN(FetchValidKnown, fetch_o.valid)
-  `AMU_ASSERT_KNOWN(EvictValidKnown, evict_o.valid)
+  `AMU_ASSERT_KNOWN(EvictValidKnown, evict_take.valid)
 
   `AMU_COVER(RefetchAfterWriteBack, wb_refetch)
   `AMU_COVER(MissStalled, i2_stall)

@@ -29,6 +29,8 @@ module amu_writeback
 
   localparam int unsigned COUNT_W = $clog2(WB_IDS + 1);
 
+  typedef logic [COUNT_W-1:0] count_t;
+
   if (WB_IDS < 2 || WB_IDS > amu_pkg::WB_IDS) begin : g_wb_ids_check
     $error("amu_writeback WB_IDS must be from 2 to %0d", amu_pkg::WB_IDS);
   end
@@ -55,6 +57,7 @@ module amu_writeback
   slot_t                          ack_slot;
   logic              [WB_IDS-1:0] free_onehot;
   logic                           free_any;
+  count_t                         free_count_q;
   wb_id_t                         free_id;
   logic                           accept;
 
@@ -100,7 +103,10 @@ module amu_writeback
 
   assign free_any = !(&busy_q);
 
-  assign evict_ready_o = free_any;
+  // The directory takes a line a cycle before its request arrives here, so
+  // it may take one only while an id is left over after the arriving request.
+  assign evict_ready_o = (free_count_q > count_t'(1))
+      || (free_count_q == count_t'(1) && !evict_i.valid);
   assign accept = evict_i.valid && free_any;
 
   assign incoming.id = free_id;
@@ -244,11 +250,13 @@ module amu_writeback
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
-      sent_q <= '0;
+      busy_q       <= '0;
+      sent_q       <= '0;
+      free_count_q <= count_t'(WB_IDS);
     end else begin
-      busy_q <= busy_d;
-      sent_q <= sent_d;
+      busy_q       <= busy_d;
+      sent_q       <= sent_d;
+      free_count_q <= free_count_q - count_t'(accept) + count_t'(ack_hit_o);
     end
   end
 
@@ -286,7 +294,8 @@ module amu_writeback
   assign idle_o   = busy_q == '0 && !wb_valid_q && !wb_ack_q.valid;
 
   // ASSERTIONS
-  `AMU_ASSERT(a_wb_evict_ready, evict_i.valid |-> evict_ready_o)
+  `AMU_ASSERT(a_wb_evict_accept, evict_i.valid |-> free_any)
+  `AMU_ASSERT(a_wb_free_count, int'(free_count_q) == WB_IDS - $countones(busy_q))
   `AMU_ASSERT(a_wb_free_onehot, free_any == $onehot(free_onehot))
   `AMU_ASSERT(a_wb_alloc_onehot, $onehot0(alloc))
   `AMU_ASSERT(a_wb_alloc_free, (alloc & busy_q) == '0)
