@@ -21,6 +21,7 @@ module amu_exec
     output logic              [WORDS_PER_LINE-1:0] ls_rd_bank_en_o,
     input  line_data_t                             ls_rd_data_i,
     output logic                                   ls_wr_en_o,
+    output logic              [WORDS_PER_LINE-1:0] ls_wr_bank_en_o,
     output slot_t                                  ls_wr_slot_o,
     output line_lane_mask_t                        ls_wr_lane_en_o,
     output line_data_t                             ls_wr_data_o,
@@ -645,6 +646,10 @@ module amu_exec
   assign ls_wr_en_o = e5_valid_q && (e5_q.fill || e5_q.modified);
   assign ls_wr_slot_o = e5_q.slot;
   assign ls_wr_lane_en_o = e5_q.fill ? '1 : op_line_lanes;
+
+  // The bank enables are decoded apart from the lane enables, whose nets
+  // reach every mask pin of the store and settle late.
+  assign ls_wr_bank_en_o = e5_q.fill ? '1 : (WORDS_PER_LINE'(1) << e5_q.word);
 
   assign fill_line_idx_o = e5_q.fill_idx;
   assign fill_release_o.valid = e5_valid_q && e5_q.fill;

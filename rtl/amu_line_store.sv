@@ -14,6 +14,7 @@ module amu_line_store
     input  logic            [WORDS_PER_LINE-1:0] rd_bank_en_i,
     output line_data_t                           rd_data_o,
     input  logic                                 wr_en_i,
+    input  logic            [WORDS_PER_LINE-1:0] wr_bank_en_i,
     input  slot_t                                wr_slot_i,
     input  line_lane_mask_t                      wr_lane_en_i,
     input  line_data_t                           wr_data_i
@@ -43,7 +44,7 @@ module amu_line_store
         .rd_en_i     (rd_en_i && rd_bank_en_i[bank]),
         .rd_addr_i   (rd_slot_i[SLOT_ADDR_W-1:0]),
         .rd_data_o   (rd_data_o[bank*DATA_W+:DATA_W]),
-        .wr_en_i     (wr_en_i && (|bank_lane_en)),
+        .wr_en_i     (wr_en_i && wr_bank_en_i[bank]),
         .wr_addr_i   (wr_slot_i[SLOT_ADDR_W-1:0]),
         .wr_lane_en_i(bank_lane_en),
         .wr_data_i   (wr_data_i[bank*DATA_W+:DATA_W])
@@ -51,6 +52,16 @@ module amu_line_store
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [WORDS_PER_LINE-1:0] wr_bank_lanes;
+
+  for (genvar bank = 0; bank < WORDS_PER_LINE; bank++) begin : g_bank_lanes
+    assign wr_bank_lanes[bank] = |wr_lane_en_i[bank*LANES_PER_WORD+:LANES_PER_WORD];
+  end
+
+  `AMU_ASSERT(WrBankHasLanes, wr_en_i |-> wr_bank_lanes == wr_bank_en_i)
+`endif
+
   `AMU_ASSERT_KNOWN(RdEnKnown, rd_en_i)
   `AMU_ASSERT_KNOWN(WrEnKnown, wr_en_i)
   `AMU_ASSERT(RdBankEnKnown, rd_en_i |-> !$isunknown(rd_bank_en_i))

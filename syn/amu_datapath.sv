@@ -35,6 +35,7 @@ module amu_datapath
   logic            [WORDS_PER_LINE-1:0] ls_rd_bank_en;
   line_data_t                           ls_rd_data;
   logic                                 ls_wr_en;
+  logic            [WORDS_PER_LINE-1:0] ls_wr_bank_en;
   slot_t                                ls_wr_slot;
   line_lane_mask_t                      ls_wr_lane_en;
   line_data_t                           ls_wr_data;
@@ -56,6 +57,7 @@ module amu_datapath
       .ls_rd_bank_en_o(ls_rd_bank_en),
       .ls_rd_data_i   (ls_rd_data),
       .ls_wr_en_o     (ls_wr_en),
+      .ls_wr_bank_en_o(ls_wr_bank_en),
       .ls_wr_slot_o   (ls_wr_slot),
       .ls_wr_lane_en_o(ls_wr_lane_en),
       .ls_wr_data_o   (ls_wr_data),
@@ -84,6 +86,7 @@ module amu_datapath
       .rd_bank_en_i(ls_rd_bank_en),
       .rd_data_o   (ls_rd_data),
       .wr_en_i     (ls_wr_en),
+      .wr_bank_en_i(ls_wr_bank_en),
       .wr_slot_i   (ls_wr_slot),
       .wr_lane_en_i(ls_wr_lane_en),
       .wr_data_i   (ls_wr_data)

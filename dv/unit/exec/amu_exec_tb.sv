@@ -18,6 +18,7 @@ module amu_exec_tb
   slot_t                           ls_rd_slot;
   logic       [WORDS_PER_LINE-1:0] ls_rd_bank_en;
   line_data_t                      ls_rd_data;
+  logic       [WORDS_PER_LINE-1:0] ls_wr_bank_en;
 
   amu_exec #(
       .FP_EN(1'b1),
@@ -34,6 +35,7 @@ module amu_exec_tb
       .ls_rd_bank_en_o(ls_rd_bank_en),
       .ls_rd_data_i   (ls_rd_data),
       .ls_wr_en_o     (tb_if.ls_wr_en),
+      .ls_wr_bank_en_o(ls_wr_bank_en),
       .ls_wr_slot_o   (tb_if.ls_wr_slot),
       .ls_wr_lane_en_o(tb_if.ls_wr_lane_en),
       .ls_wr_data_o   (tb_if.ls_wr_data),
@@ -58,6 +60,7 @@ module amu_exec_tb
       .rd_bank_en_i(ls_rd_bank_en),
       .rd_data_o   (ls_rd_data),
       .wr_en_i     (tb_if.ls_wr_en),
+      .wr_bank_en_i(ls_wr_bank_en),
       .wr_slot_i   (tb_if.ls_wr_slot),
       .wr_lane_en_i(tb_if.ls_wr_lane_en),
       .wr_data_i   (tb_if.ls_wr_data)
