@@ -222,9 +222,13 @@ module amu_snoop
   // credit and the flit register, SnpRespData a credit and the read port.
   // A SnpResp that gives up its line waits while a line read is granted,
   // because both would be given up in the next cycle.
+  // A SnpRespData also waits while an older SnpResp is ready, so its read
+  // grant and flight cannot hold that SnpResp back. The term reads the
+  // ready state and the order, never this cycle's grant.
   logic     [TRACKERS-1:0] ready;
   logic     [TRACKERS-1:0] ready_data;
   logic     [TRACKERS-1:0] ready_owned;
+  logic     [TRACKERS-1:0] resp_ahead;  // an older SnpResp is ready
   logic     [TRACKERS-1:0] eligible;
   logic     [TRACKERS-1:0] pick;
   logic                    read_free;
@@ -242,7 +246,21 @@ module amu_snoop
       ready[t] = phase_q[t] == SNP_ANSWER || become[t];
       ready_data[t] = (phase_q[t] == SNP_ANSWER) ? data_q[t] : become_data[t];
       ready_owned[t] = (phase_q[t] == SNP_ANSWER) ? owned_q[t] : become_owned[t];
-      eligible[t] = ready[t] && srsp_credit_i && (ready_data[t] ? read_free
+    end
+    for (int t = 0; t < TRACKERS; t++) begin
+      resp_ahead[t] = 1'b0;
+      for (int u = 0; u < TRACKERS; u++) begin
+        if (u != t && ready[u] && !ready_data[u]) begin
+          if (phase_q[u] == SNP_ANSWER && phase_q[t] == SNP_ANSWER) begin
+            resp_ahead[t] |= older_q[u][t];
+          end else if (phase_q[u] == SNP_ANSWER) begin
+            resp_ahead[t] = 1'b1;
+          end else if (phase_q[t] != SNP_ANSWER) begin
+            resp_ahead[t] |= u < t;
+          end
+        end
+      end
+      eligible[t] = ready[t] && srsp_credit_i && (ready_data[t] ? read_free && !resp_ahead[t]
           : srsp_flit_free_i && !(ready_owned[t] && read_done));
     end
     for (int t = 0; t < TRACKERS; t++) begin
@@ -476,6 +494,7 @@ module amu_snoop
   logic [TRACKERS-1:0] read_vec;
   logic [TRACKERS-1:0] sent_vec;
   logic [TRACKERS-1:0] drain_line_ok;
+  logic                data_over_resp;  // SnpRespData picked past an older SnpResp
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
@@ -484,6 +503,18 @@ module amu_snoop
       sent_vec[t] = phase_q[t] == SNP_SENT;
       drain_line_ok[t] = phase_q[t] != SNP_DRAIN || state_i[slot_idx_t'(slot_q[t])]
           inside {LINE_FILLING, LINE_UNIQUE_CLEAN, LINE_UNIQUE_DIRTY};
+    end
+  end
+
+  // Ages are taken from the order update, not from the pick.
+  always_comb begin
+    data_over_resp = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      for (int u = 0; u < TRACKERS; u++) begin
+        if (u != t && pick[t] && ready_data[t] && ready[u] && !ready_data[u] && older_d[u][t]) begin
+          data_over_resp = 1'b1;
+        end
+      end
     end
   end
 
@@ -510,6 +541,8 @@ module amu_snoop
   `AMU_ASSERT(SnoopReadIdle, read_valid_q |-> !in_flight(read_slot_q, 1'b1))
   `AMU_ASSERT(SnoopReleaseIdle, release_valid_o |-> !in_flight(release_slot_o, 1'b0))
   `AMU_ASSERT(SnoopReadWaitsFour, read_valid_q |-> read_wait_q <= 3'd4)
+  `AMU_ASSERT(SnoopDataBehindResp, !data_over_resp)
+  `AMU_ASSERT(SnoopLateReadTwo, hold_d && !read_stays |=> ##[0:1] read_done)
   `AMU_ASSERT(SnoopRefetchChain, refetch_o.valid |-> nonempty_i[slot_idx_t'(refetch_o.slot)])
   `AMU_ASSERT_KNOWN(SnoopAnswerKnown, answer_o.valid)
   `AMU_ASSERT_KNOWN(SnoopReadKnown, read_o.valid)
