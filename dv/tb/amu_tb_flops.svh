@@ -16,10 +16,10 @@ endfunction
 
 function int unsigned flops_always_on(bit fp_en, bit sync_en);
   case ({fp_en, sync_en})
-    2'b00: return 392;
-    2'b01: return 399;
-    2'b10: return 392;
-    2'b11: return 399;
+    2'b00: return 393;
+    2'b01: return 400;
+    2'b10: return 393;
+    2'b11: return 400;
     default: return 0;
   endcase
 endfunction
@@ -29,22 +29,22 @@ function int unsigned flops_of_enable(bit fp_en, bit sync_en, int unsigned index
     2'b00:
     case (index)
       0: return 1403;
-      1: return 19442;
+      1: return 19494;
       2: return 4248;
       3: return 819;
       4: return 8;
-      5: return 8695;
+      5: return 8701;
       6: return 63;
       default: return 0;
     endcase
     2'b01:
     case (index)
       0: return 1403;
-      1: return 19442;
+      1: return 19494;
       2: return 4248;
       3: return 846;
       4: return 8;
-      5: return 8695;
+      5: return 8701;
       6: return 69;
       7: return 3685;
       default: return 0;
@@ -52,22 +52,22 @@ function int unsigned flops_of_enable(bit fp_en, bit sync_en, int unsigned index
     2'b10:
     case (index)
       0: return 1403;
-      1: return 19474;
+      1: return 19526;
       2: return 4248;
       3: return 960;
       4: return 8;
-      5: return 8695;
+      5: return 8701;
       6: return 63;
       default: return 0;
     endcase
     2'b11:
     case (index)
       0: return 1403;
-      1: return 19474;
+      1: return 19526;
       2: return 4248;
       3: return 987;
       4: return 8;
-      5: return 8695;
+      5: return 8701;
       6: return 69;
       7: return 3685;
       default: return 0;
@@ -78,10 +78,10 @@ endfunction
 
 function string flops_always_on_parts(bit fp_en, bit sync_en);
   case ({fp_en, sync_en})
-    2'b00: return "u_apb_port 34, u_ports 313, u_power_ctrl 42, u_reset_sync 3";
-    2'b01: return "amu_top 1, u_apb_port 34, u_ports 313, u_power_ctrl 48, u_reset_sync 3";
-    2'b10: return "u_apb_port 34, u_ports 313, u_power_ctrl 42, u_reset_sync 3";
-    2'b11: return "amu_top 1, u_apb_port 34, u_ports 313, u_power_ctrl 48, u_reset_sync 3";
+    2'b00: return "u_apb_port 34, u_ports 314, u_power_ctrl 42, u_reset_sync 3";
+    2'b01: return "amu_top 1, u_apb_port 34, u_ports 314, u_power_ctrl 48, u_reset_sync 3";
+    2'b10: return "u_apb_port 34, u_ports 314, u_power_ctrl 42, u_reset_sync 3";
+    2'b11: return "amu_top 1, u_apb_port 34, u_ports 314, u_power_ctrl 48, u_reset_sync 3";
     default: return "";
   endcase
 endfunction

@@ -147,6 +147,8 @@ class amu_home_model;
   int gnt_credits;
   int rsp_credits;
   int snp_credits;
+  int snp_credit_from[$];  // per SNP credit held, the answer that freed it, -1 from link-up
+  int unsigned snp_answered_at[$];  // answers whose credit has not come back
   int unsigned max_snp_credits;
   bit link_seen;
   int unsigned link_rise_cycle;
@@ -218,10 +220,12 @@ class amu_home_model;
   int unsigned snoop_answers[3];
   int unsigned snoop_worst;  // Snoop to answer, less the cycles without an SRSP credit
   int unsigned snoop_worst_raw;
+  int unsigned snoop_reuse_least;  // fewest cycles seen from an answer to a Snoop on its credit
   int unsigned snp_sent_cycle[line_addr_t];
   amu_home_line_e snp_sent_state[line_addr_t];
   amu_srsp_kind_e snp_answer[line_addr_t];
   int unsigned snp_answer_cycle[line_addr_t];
+  int unsigned snp_answer_waited[line_addr_t];  // cycles without an SRSP credit before it
   bit [LINE_W-1:0] snp_answer_data[line_addr_t];
   int unsigned stale_count;  // WriteBack or Evict dropped after our snoop answer
   int unsigned wb_during_snoop;  // WriteBack or Evict taken while its snoop was unanswered
@@ -247,6 +251,7 @@ class amu_home_model;
     retry_backoff = RETRY_BACKOFF_RESET;
     retry_backoff_old = RETRY_BACKOFF_RESET;
     max_snp_credits = SNP_CREDITS;
+    snoop_reuse_least = '1;
     comp_mask = '0;
     comp_mask[LINE_W-1-:64] = '1;
     gnt_valid = 1'b0;
@@ -376,7 +381,7 @@ class amu_home_model;
     drive_competitor(cycle);
 
     // snoop first, so a WbAck ready in the same cycle waits for its answer
-    if (snp_credits > 0) drive_snoop(cycle);
+    if (snp_credits > 0 && snoop_credit_ready(cycle)) drive_snoop(cycle);
 
     // grant, never for a line the competing requester holds
     if (gnt_credits > 0) begin
@@ -474,8 +479,28 @@ class amu_home_model;
     return state_of(line) != HL_FETCH;
   endfunction
 
+  // TRACKER REUSE
+  // A credit freed by an answer carries a Snoop no earlier than snoop_reuse
+  // cycles after that answer. At 0 every credit held can be spent at once.
+  function bit snoop_credit_ready(int unsigned cycle);
+    foreach (snp_credit_from[i])
+    if (snp_credit_from[i] < 0 || snp_credit_from[i] + cfg.snoop_reuse <= cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void spend_snoop_credit(int unsigned cycle);
+    foreach (snp_credit_from[i]) begin
+      int from = snp_credit_from[i];
+      if (from >= 0 && from + cfg.snoop_reuse > cycle) continue;
+      if (from >= 0 && cycle - from < snoop_reuse_least) snoop_reuse_least = cycle - from;
+      snp_credit_from.delete(i);
+      return;
+    end
+  endfunction
+
   function void send_snoop(int unsigned cycle, line_addr_t line, bit injected);
     amu_home_line_e state = state_of(line);
+    spend_snoop_credit(cycle);
     snp_credits--;
     snp_valid = 1'b1;
     snp_flit.line_addr = line;
@@ -629,6 +654,8 @@ class amu_home_model;
       violation($sformatf("RSP credits above %0d", HRSP_CREDITS), cycle);
     if (snp_credit && ++snp_credits > int'(max_snp_credits))
       violation($sformatf("SNP credits above %0d", max_snp_credits), cycle);
+    if (snp_credit) snp_credit_from.push_back(snp_answered_at.size() != 0 ?
+                                              int'(snp_answered_at.pop_front()) : -1);
 
     if (link_up && !link_seen) begin
       link_seen = 1'b1;
@@ -650,6 +677,8 @@ class amu_home_model;
     gnt_credits = 0;
     rsp_credits = 0;
     snp_credits = 0;
+    snp_credit_from.delete();
+    snp_answered_at.delete();
     gnt_q.delete();
     rsp_q.delete();
     snp_q.delete();
@@ -850,6 +879,7 @@ class amu_home_model;
       violation($sformatf("%s for line 0x%011h never snooped", what, line), cycle);
     snp = snp_out[line];
     snp_out.delete(line);
+    snp_answered_at.push_back(cycle);
     model.on_snoop_answered(line);
     if (srsp.id != 0) violation($sformatf("%s with id %0d", what, srsp.id), cycle);
     latency = cycle - snp.cycle;
@@ -859,6 +889,7 @@ class amu_home_model;
     snoop_answers[srsp.kind]++;
     snp_answer[line] = srsp.kind;
     snp_answer_cycle[line] = cycle;
+    snp_answer_waited[line] = waited;
     snp_answer_data[line] = srsp.data;
     case (state_of(
         line

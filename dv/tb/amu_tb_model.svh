@@ -139,6 +139,7 @@ class amu_ref_model;
   int unsigned wb_checks;
   int unsigned progress_checks;  // snoop answers that had to carry a waiting op
   int unsigned progress_waived;
+  int unsigned progress_judged;  // snoop answers the forward-progress rule was applied to
   int unsigned snoop_checks;
   bit progress_rule = 1'b1;
   amu_sync_model sync;
@@ -273,16 +274,21 @@ class amu_ref_model;
   endfunction
 
   // REQUESTS TAKEN FROM THE PORT
-  // Request credits that came back since link-up, less the initial ones and
-  // those of CREDIT_RETURN flits, count the requests the unit has taken in.
+  // For a snoop valid in cycle s, the request credits returned since link-up
+  // up to s+2, less the initial ones and less the CREDIT_RETURN flits sent up
+  // to s+1, count the oldest requests the unit had taken in by s. The count is
+  // known once cycle s+2 has been sampled.
   int unsigned link_requests;
   int unsigned link_credit_returns;
   int unsigned link_credits;
+  int unsigned returns_before;  // CREDIT_RETURN flits up to the previous cycle
   bit          link_was_up;
-  int unsigned taken_at[int unsigned];
+  int unsigned counted_at[int unsigned];  // by snoop cycle
+  bit          count_waits[line_addr_t];  // lines with a release waiting for its count
 
   function void on_req_credit(int unsigned cycle, logic credit, logic link_up);
-    int taken;
+    int counted;
+    bit waiting[line_addr_t];
     if (draining && credit && cycle > drain_access + DRAIN_CREDIT_STOP)
       tb_fail($sformatf(
               "request credit returned in cycle %0d, the drain started with the CTRL write in cycle %0d",
@@ -293,16 +299,35 @@ class amu_ref_model;
       link_requests = 0;
       link_credit_returns = 0;
       link_credits = 0;
+      returns_before = 0;
     end
     link_was_up = link_up;
     if (credit) link_credits++;
-    taken = int'(link_credits) - int'(REQ_CREDITS) - int'(link_credit_returns);
-    taken_at[cycle] = (taken > 0) ? taken : 0;
+    if (cycle >= 2) begin
+      counted = int'(link_credits) - int'(REQ_CREDITS) - int'(returns_before);
+      counted_at[cycle-2] = (counted > 0) ? counted : 0;
+    end
+    returns_before = link_credit_returns;
     sync.tick(cycle);
+
+    // releases that waited for this count
+    waiting = count_waits;
+    count_waits.delete();
+    foreach (waiting[l]) check_releases(line_rec(l));
   endfunction
 
-  function int unsigned taken_by(int unsigned cycle);
-    return taken_at.exists(cycle) ? taken_at[cycle] : 0;
+  function bit count_known(int unsigned snoop_cycle);
+    return counted_at.exists(snoop_cycle);
+  endfunction
+
+  function int unsigned requests_counted(int unsigned snoop_cycle);
+    if (!counted_at.exists(snoop_cycle))
+      tb_fail($sformatf(
+              "request count for the snoop in cycle %0d asked for before cycle %0d was sampled",
+              snoop_cycle,
+              snoop_cycle + 2
+              ));
+    return counted_at[snoop_cycle];
   endfunction
 
   // DRAIN
@@ -566,6 +591,10 @@ class amu_ref_model;
       bit surely_dirty = rec.written;
       bit maybe_dirty = rec.written | rec.maybe_written;
       if (rec.pending.size() > 0 && rec.pending[0].arrival < rel.cycle) return;
+      if (rel.progress && progress_rule && !count_known(rel.snoop_cycle)) begin
+        count_waits[rec.line] = 1'b1;
+        return;
+      end
       foreach (rec.grants[i]) begin
         if (rec.grants[i] > rel.cycle) begin
           next_grant = rec.grants[i];
@@ -583,13 +612,12 @@ class amu_ref_model;
 
       // forward progress
       if (rel.progress && progress_rule) begin
+        progress_judged++;
         foreach (rec.hist[i]) begin
-          // Only a request the unit had taken from the port by the cycle after
-          // the snoop counts, as its request credit shows.
           if (i < arrived && rec.hist[i].performed && rec.hist[i].arrival + 2 <= rel.snoop_cycle &&
               rec.hist[i].rsp_cycle >= rel.snoop_cycle &&
-              rec.hist[i].link_index < taken_by(
-                  rel.snoop_cycle + 1
+              rec.hist[i].link_index < requests_counted(
+                  rel.snoop_cycle
               )) begin
             progress_op = i;
             break;
@@ -728,7 +756,19 @@ class amu_ref_model;
   // Requests in flight are lost and so is every line we held, so the model
   // restarts from the home memory.
   function void on_unit_reset(int unsigned cycle);
+    int counted = int'(link_credits) - int'(REQ_CREDITS) - int'(link_credit_returns);
     draining = 1'b0;
+
+    // No request credit comes back in reset and no flit is sent, so the count
+    // of a snoop just before the reset is complete now. Its release is then
+    // checked below with the rest.
+    foreach (count_waits[l])
+    foreach (lines[l].releases[i]) begin
+      amu_release_t rel = lines[l].releases[i];
+      if (rel.progress && !count_known(rel.snoop_cycle))
+        counted_at[rel.snoop_cycle] = (counted > 0) ? counted : 0;
+    end
+    count_waits.delete();
     foreach (lines[l]) resolve(lines[l], 1'b1);
     foreach (lines[l]) begin
       amu_line_rec rec = lines[l];
@@ -749,6 +789,8 @@ class amu_ref_model;
 
   // END OF TEST
   function void final_check(bit held[line_addr_t]);
+    $display("INFO forward-progress rule applied to %0d snoop answers, %0d had to carry a waiting op, %0d waived",
+             progress_judged, progress_checks, progress_waived);
     sync.final_check();
     if (outstanding.size() != 0) begin
       foreach (outstanding[k]) begin
@@ -761,7 +803,13 @@ class amu_ref_model;
     foreach (lines[l]) begin
       if (lines[l].pending.size() != 0) tb_fail($sformatf("line 0x%011h has unresolved ops", l));
       if (lines[l].releases.size() != 0)
-        tb_fail($sformatf("line 0x%011h has an unchecked release", l));
+        tb_fail($sformatf(
+                "line 0x%011h has an unchecked %s from cycle %0d%s",
+                l,
+                lines[l].releases[0].what,
+                lines[l].releases[0].cycle,
+                count_waits.exists(l) ? ", its snoop's request count still unknown" : ""
+                ));
       if (!held.exists(l) && mem.get(l) != lines[l].value)
         tb_fail($sformatf(
                 "home memory of line 0x%011h differs from the model (word %0d)",

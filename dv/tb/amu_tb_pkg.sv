@@ -157,6 +157,7 @@ package amu_tb_pkg;
     int unsigned snoop_idle_percent = 0;  // to a held line with no request waiting
     int unsigned snoop_on_ack_permille = 0;  // chance of a snoop 1 to 4 cycles after a GrantAck
     int unsigned snoop_on_wb_percent = 0;  // chance of a snoop in the cycle after a WriteBack or Evict
+    int unsigned snoop_reuse = 0;  // least cycles from a snoop answer to a Snoop on the credit it frees
 
     // competing requester
     int unsigned comp_hold_min = 10;

@@ -330,8 +330,8 @@ class amu_sync_model;
       keep.push_back(w);
       if (w.link_index < link_index && w.arrival + 2 <= rel.snoop_cycle &&
           (!w.have_rsp || w.rsp_cycle >= rel.snoop_cycle) &&
-          w.link_index < model.taken_by(
-              rel.snoop_cycle + 1
+          w.link_index < model.requests_counted(
+              rel.snoop_cycle
           ))
         found = 1'b1;
     end

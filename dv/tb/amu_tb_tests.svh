@@ -352,6 +352,9 @@ class amu_tb_tests;
 
   `include "amu_tb_tests_power.svh"
   `include "amu_tb_tests_review.svh"
+  `include "amu_tb_tests_directed.svh"
+  `include "amu_tb_tests_snoop_order.svh"
+  `include "amu_tb_tests_snoop_drain.svh"
   // TESTS
   task automatic run(string name);
     case (name)
@@ -445,6 +448,12 @@ class amu_tb_tests;
       "barrier_setup_apb_wait": test_barrier_setup_apb_wait();
       "barrier_out_of_range": test_barrier_out_of_range();
       "request_no_credit": test_request_no_credit();
+      "side_chain_meets_p2": test_side_chain_meets_p2();
+      "snoop_before_stale_writeback": test_snoop_before_stale_writeback();
+      "hit_run_behind_table_op": test_hit_run_behind_table_op();
+      "snoop_answer_order": test_snoop_answer_order();
+      "snoop_during_drain": test_snoop_during_drain();
+      "snoop_grantack_contention": test_snoop_grantack_contention();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
