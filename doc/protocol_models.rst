@@ -32,7 +32,7 @@ limit. The verifier exits non-zero on any error, including a cover property
 that was never hit, so every cover below is also a check that its case is
 reachable.
 
-.. list-table:: Results of ``make model`` (rumur v2025.02.02, gcc -O2 -mcx16, 4 threads, run as ``nice -n 5 taskset -c 2-7 make model`` on an 8-core machine shared with other builds, load 6 to 12, two runs)
+.. list-table:: Results of ``make model`` (rumur v2025.02.02, gcc -O2 -mcx16, 4 threads, run as ``taskset -c 2-7 nice make model`` on an 8-core machine shared with a layout run on cores 2 to 7 and CI on cores 0 and 1, load 6 to 8, two runs)
    :header-rows: 1
 
    * - model
@@ -43,13 +43,13 @@ reachable.
    * - ``amu_protocol``
      - 2,850,176
      - 12,385,984
-     - 59 s to 71 s
+     - 38 s to 58 s
      - no error, 18 covers hit
    * - ``amu_pipeline``
-     - 323,990
-     - 2,140,455
-     - 150 s to 182 s
-     - no error, 28 covers hit
+     - 324,170
+     - 2,142,015
+     - 96 s to 153 s
+     - no error, 30 covers hit
 
 Run times are wall clock, as printed by ``make model``, for the verifier
 alone. The liveness pass runs on one thread and takes more than half of the
@@ -59,9 +59,12 @@ pipeline model reached 541,880 states with 8,632,304 rules fired, and ran for
 limit. After the reductions it reached 270,940 states in 75 s. Giving up the
 line in the cycle after its answer, as the RTL does from the tracker's SENT
 phase, brought it to 279,828 states in 81 s. The yield of an op in P2 to a
-hit (see `Hits that take E1 from P2`_) brought it to the 323,990 states
-above. The model without the yield took 157 s in a run under a similar
-load, so most of the rise from 81 s is load.
+hit (see `Hits that take E1 from P2`_) brought it to 323,990 states. The
+model without the yield took 157 s in a run under a similar load, so most of
+the rise from 81 s is load. The eviction request register (see `Eviction
+request register`_) brought it to the 324,170 states above. The model from
+before that change reached its 323,990 states in 113 s in a run just before
+these, at load 5 to 6.
 
 Protocol model
 --------------
@@ -214,8 +217,10 @@ Every register holds what the architecture gives it:
 * Line records with state, chain head and tail, in-flight count, fill buffer,
   snoop state, forced op and release read wait. Entries with their next
   pointer.
-* The evictor with pin, chain, in-flight and snoop conditions, marking the line
-  Evicting in the pick cycle. Victim read for a dirty line, then WriteBack.
+* The evictor check with pin, chain, in-flight and snoop conditions, marking
+  the line Evicting at the end of the check cycle, and the eviction register
+  that sends the request in the next cycle. Evict goes out in the send cycle,
+  and a WriteBack after its victim read, made from the cycle after the send.
 * Snoop lookup on the shared CAM port (I1 waits), close, forced op, release
   read on the read port (op reads first, a release read that has waited 3
   cycles holds issue for one cycle) and answer.
@@ -236,7 +241,8 @@ empty or its op yields (see below), a snoop
 to another line that takes the CAM port, and a line read for the answer of
 another line. The last one is granted only in a cycle in which E1 needs no
 read and a SnpResp that gives up our line is ready, which it then holds back
-by one cycle, and at most once per snoop of our line. A further input drops the P2 op in a
+by one cycle, and at most once per snoop of our line (see `Snoop answer
+order`_). A further input drops the P2 op in a
 cycle in which an op of the same line is in E1, which stands for the hold
 behind an FP add on the same lanes. Values are modulo 2 and sequence
 numbers modulo 4. Ops with an even sequence number increment the word and the
@@ -286,6 +292,74 @@ is answered at the bound is still hit. The assertion that no op yields more
 than HIT_YIELDS times in a row restates the rule. What checks the yield is
 every property below, now with yields in the runs, and the deliberate bugs
 under `Deliberate test bugs`_ show that a wrong yield is reported.
+
+Eviction request register
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The evictor's check still takes its line from the records of its own cycle
+and turns it Evicting at the end of that cycle. The request then waits a
+cycle in the eviction register, and the coherent requester sees it in the
+send cycle that follows (design notes, Line states). In the model the
+writeback state of the line is ``WB_REGISTERED`` in the send cycle. An Evict
+goes to the home in that cycle and can be acked from the next one, and a
+dirty line makes its victim read from the cycle after the send, so both
+reach the home port a cycle later than before.
+
+Nothing else changes for the line, because it is already Evicting in the
+send cycle. A snoop looked up in that cycle is answered without a release,
+and a request whose CAM search falls in it chains on the line. Two covers
+show that both cases are reached:
+
+* ``snoop finds the line Evicting in the send cycle``
+* ``request hits an Evicting line in the send cycle``
+
+The RTL now compares the line that a snoop pins in its classify cycle with
+the held candidate at the end of the check, instead of taking the pin into
+the eviction vector of every line. The rule is the same. The model closes a
+snooped line in its lookup cycle, so the check's closed-line condition keeps
+the evictor off the line in the classify cycle, and the model needs no
+change for it.
+
+We applied two deliberate bugs to scratch copies of the model and ran them
+with the options of ``make model``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate test bug
+     - result
+   * - A snoop looked up in the send cycle finds the line not yet Evicting
+       and closes it as a held line
+     - ``line fetched again while its writeback is outstanding`` after
+       41,880 states
+   * - The register is left out, so the request goes out in the check
+       cycle, and the check may take the line that a snoop looks up in the
+       same cycle, which answers from the line's held state
+     - ``eviction of a snoop-closed line`` after 16,537 states
+
+Snoop answer order
+~~~~~~~~~~~~~~~~~~
+
+A SnpRespData is not picked while an older SnpResp is ready (design notes,
+Snoop answer order). We checked the input for a line read of another line
+against this rule and left it unchanged.
+
+The input stands for the read of the one competing line's SnpRespData. It
+is granted only in a cycle in which a SnpResp that gives up our line is
+ready and E1 needs no read, and that SnpResp then goes in the next cycle.
+With the rule, a read granted while our SnpResp waits belongs to an answer
+ahead of ours, and the competing line has at most one answer ahead per snoop
+of ours. Before the rule, a younger SnpRespData could load its read in the
+grant cycle of the read ahead and hold the SnpResp back again, so the limit
+of one hold per snoop was a limit of the model. It now follows from the
+design. A read of an answer picked before ours became ready can be granted
+in the first cycle in which our SnpResp is ready, so every hold the model
+makes is one that the design can have.
+
+For a dirty line of ours, the rule keeps our SnpRespData from being picked
+while an older SnpResp of another line is ready and cannot go. That SnpResp
+can only be stopped by a third answer, and the model has no other line's
+answer in the way of our release read, as before.
 
 Checks
 ~~~~~~
@@ -535,13 +609,20 @@ by the inputs above. This leaves out:
 * Grant with error, wait-on-address monitor keys and the APB drain.
 * The ingress FIFO. The fabric sends a request only in a cycle after which the
   head register is free.
-* The evictor's low-water condition and clock sweep. The evictor may start an
-  eviction of an eligible line in any cycle, which covers every setting.
+* The evictor's low-water condition and its sweep cycle. The check may take
+  any eligible line in any cycle, which covers every setting.
+* Evictions in a snoop lookup cycle. The check compares its candidate with
+  the CAM key, which is the snoop's line in a lookup cycle. The RTL can
+  therefore evict our line while another line's snoop is looked up, and can
+  evict the line of a request that waits in I1 behind a lookup. The model
+  takes no line in a lookup cycle.
 * Snoops more than one at a time. A snoop arrives only when the previous one
   has been looked up. Other lines' answers reach ours only through the one
   line read above, so the model does not show a SnpResp held back by more
-  than one of them, nor by the SRSP flit register that a SnpRespData of
-  another line holds in the cycle after its read.
+  than one of them. It also leaves out the pick cycle of a SnpRespData of
+  another line and the SRSP flit register that this answer holds in the
+  cycle after its read, which the design notes count as two more cycles of
+  hold (Snoop answer order).
 * The answer in the cycle of the last write. The tracker can take an answer
   in the cycle of the line's last E5 write, and the model takes it in the
   cycle after. A SnpResp and its release therefore come a cycle later in the
@@ -576,9 +657,11 @@ D1. Evictor
    The evictor picks only a line that is UniqueClean or UniqueDirty, not
    pinned by I1 or I2, with an empty chain, no op in E1 to E5 and no snoop
    close. It makes no pick in a cycle in which the CAM serves a snoop, because
-   that lookup can close the same line in the same cycle. The pick marks the
-   line Evicting at the end of the pick cycle, so a snoop looked up from the
-   next cycle on follows the rule for a writeback outstanding.
+   that lookup can close the same line in the same cycle. The check marks
+   the line Evicting at the end of its cycle, so a snoop looked up from the
+   next cycle on follows the rule for a writeback outstanding. This holds in
+   the send cycle too, while the WriteBack or Evict is still in the eviction
+   register.
 
 D2. Snoop to a Filling line
    The line is closed at its lookup. If its head has not issued, the head

@@ -34,7 +34,7 @@ type
 
   line_e: enum {L_INVALID, L_FETCHING, L_FILLING, L_CLEAN, L_DIRTY, L_EVICTING};
   snoop_e: enum {SN_NONE, SN_CLOSED, SN_SENT, SN_EVICTING};  -- SN_SENT: answered, given up next cycle
-  wb_e: enum {WB_NONE, WB_READ, WB_SENT};
+  wb_e: enum {WB_NONE, WB_REGISTERED, WB_READ, WB_SENT};  -- WB_REGISTERED: in the eviction register
   env_e: enum {ENV_NONE, ENV_GRANT, ENV_SNOOP, ENV_OTHER_SNOOP, ENV_WB_ACK};
 
   -- Lines of other addresses, as seen by this line: a line ready in the
@@ -369,8 +369,10 @@ begin
 end;
 
 -- A line read for the answer of another line is granted while our line has
--- a SnpResp ready that gives it up. Such a read needs E1 to need no read, and
--- it is taken at most once per snoop, for the one competing line.
+-- a SnpResp ready that gives it up. Such a read needs E1 to need no read. No
+-- SnpRespData is picked while an older SnpResp is ready, so the read belongs
+-- to an answer ahead of ours, and the one competing line has one such read
+-- per snoop.
 function other_read_blocks(var o: pipe_t): boolean;
 begin
   return !o.other_read_seen & !((o.e1.valid & !o.e1.fill) | o.e1_other) &
@@ -656,6 +658,7 @@ begin
         case L_EVICTING:
           p.lines[s].snoop := SN_EVICTING;
           cover "snoop to an Evicting line" true;
+          cover "snoop finds the line Evicting in the send cycle" o.home[a].wb = WB_REGISTERED;
         else
           -- The close. Its forced op and owed ops are settled below, once the
           -- issue of this cycle is known.
@@ -861,6 +864,8 @@ begin
       if o.lines[s].state != L_INVALID & o.lines[s].tag = o.i1.addr then
         p.i2.hit := true;
         p.i2.slot := s;
+        cover "request hits an Evicting line in the send cycle"
+          o.lines[s].state = L_EVICTING & o.home[o.i1.addr].wb = WB_REGISTERED;
       endif;
     end;
     if i2_alloc & o.i2.addr = o.i1.addr then
@@ -986,11 +991,27 @@ begin
     p.lines[issue.slot].inflight := p.lines[issue.slot].inflight + 1;
   endif;
 
+  -- EVICTION SEND
+  -- Evict carries no data and leaves at once. WriteBack waits for its victim
+  -- read, from the next cycle on.
+  for s: slot_t do
+    if o.lines[s].state = L_EVICTING & o.home[o.lines[s].tag].wb = WB_REGISTERED then
+      a := o.lines[s].tag;
+      if o.lines[s].evict_dirty then
+        p.home[a].wb := WB_READ;
+      else
+        p.home[a].wb := WB_SENT;
+        undefine p.home[a].wb_data;
+      endif;
+    endif;
+  end;
+
   -- EVICTOR
-  -- Picks a held line that is not pinned by I1 or I2, with an empty chain and
-  -- no op in flight, and marks it Evicting in the pick cycle. It makes no
-  -- pick while the CAM serves a snoop, because that snoop may close the line
-  -- in the same cycle.
+  -- The check takes a held line that is not pinned by I1 or I2, with an empty
+  -- chain and no op in flight, and marks it Evicting at the end of the cycle.
+  -- It takes none while the CAM serves a snoop, because that snoop may close
+  -- the line in the same cycle. The request goes out of the eviction
+  -- register in the next cycle.
   eligible := false;
   for s: slot_t do
     if !eligible &
@@ -1018,13 +1039,7 @@ begin
     p.lines[victim].state := L_EVICTING;
     p.lines[victim].evict_dirty := o.lines[victim].state = L_DIRTY;
     p.lines[victim].victim_read := o.lines[victim].state = L_DIRTY;
-    if o.lines[victim].state = L_CLEAN then
-      -- Evict carries no data and leaves at once.
-      p.home[a].wb := WB_SENT;
-      undefine p.home[a].wb_data;
-    else
-      p.home[a].wb := WB_READ;
-    endif;
+    p.home[a].wb := WB_REGISTERED;
     cover "eviction" true;
   endif;
 
@@ -1120,7 +1135,8 @@ begin
 
   -- VICTIM READ FOR A WRITEBACK
   for s: slot_t do
-    if o.lines[s].state = L_EVICTING & o.lines[s].victim_read & !port_busy then
+    if o.lines[s].state = L_EVICTING & o.lines[s].victim_read &
+       o.home[o.lines[s].tag].wb = WB_READ & !port_busy then
       port_busy := true;
       assert o.lines[s].data = o.val[o.lines[s].tag] "WriteBack carries stale data";
       p.lines[s].victim_read := false;
