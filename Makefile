@@ -5,6 +5,13 @@ RTL_DIR ?= rtl
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 
+# The goals named on one command line run one after another even under -j, so
+# the proofs never share the machine with builds or tests. Each step sizes its
+# own parallel runs from JOBS in a sub-make.
+ifeq ($(MAKELEVEL),0)
+.NOTPARALLEL:
+endif
+
 # Feature builds covered by lint, elab and test. Each is FP_EN,SYNC_EN.
 FEATURE_BUILDS ?= 1,1 1,0 0,1 0,0
 
@@ -19,8 +26,20 @@ RTL_LIST := $(BUILD_DIR)/rtl.f
 # the counters, as the mutant runs do.
 COVERAGE ?= 1
 COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/scope.vlt)
-SIM_FLAGS := --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
-  -j 2 --build-jobs 2 -O2 $(COV_FLAGS)
+# The C++ files are compiled in two groups, because a compile per file took
+# about 1.6 times the processor time.
+SIM_FLAGS := --main --exe --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
+  -O2 --output-groups 2 $(COV_FLAGS)
+
+# Verilator always hands its own make a job count, which would leave the
+# jobserver, so each build is verilated first and then compiled by a make of
+# ours. Builds run side by side, and all their compiles share JOBS slots.
+# Arguments: the output folder, the top module and the verilator options.
+define verilate
+$(VERILATOR) $(SIM_FLAGS) --top-module $(2) $(3) -Mdir $(1) > $(1).log 2>&1 || \
+  { tail -40 $(1).log; exit 1; }
+$(MAKE) --no-print-directory -C $(1) -f V$(2).mk >> $(1).log 2>&1 || { tail -40 $(1).log; exit 1; }
+endef
 
 .PHONY: all lint elab test test-one sim unit coverage model formal mutants synth synth-sync pnr pnr-unit
 .PHONY: pnr-report gls-synth gls gls-rtl clean
@@ -49,7 +68,7 @@ lint: $(RTL_LIST)
 	  $(VERILATOR) --lint-only -Wall lint/waivers.vlt -f $(RTL_LIST) --top-module amu_top \
 	    -GFP_EN=$$fp -GSYNC_EN=$$sy; \
 	  echo "lint: slang FP_EN=$$fp SYNC_EN=$$sy"; \
-	  $(SLANG) -q -f $(RTL_LIST) --top amu_top -G FP_EN=$$fp -G SYNC_EN=$$sy; \
+	  $(SLANG) -q -j $(JOBS) -f $(RTL_LIST) --top amu_top -G FP_EN=$$fp -G SYNC_EN=$$sy; \
 	done
 
 # ELAB
@@ -85,41 +104,38 @@ SIM_BINS := $(foreach b,$(SIM_BUILDS),$(BUILD_DIR)/sim_$(b)/Vamu_tb)
 SIM_DEPS := $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/tb/*.sv dv/tb/*.svh) dv/tb.f \
   $(BUILD_DIR)/flags
 
-# Builds run side by side, two compile jobs each.
+UNIT_BINS := $(BUILD_DIR)/exec_unit/Vamu_exec_tb $(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb \
+  $(BUILD_DIR)/fp_add_unit/Vamu_fp_add_tb
+
 sim:
-	@$(MAKE) --no-print-directory -j $$(( ($(JOBS) + 1) / 2 )) $(SIM_BINS)
+	@$(MAKE) --no-print-directory -j $(JOBS) $(SIM_BINS)
 
 $(BUILD_DIR)/sim_%/Vamu_tb: $(SIM_DEPS)
-	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -Idv/tb -f $(RTL_LIST) -f dv/tb.f --top-module amu_tb \
-	  $(BUILD_PARAMS_$*) -Mdir $(BUILD_DIR)/sim_$* > $(BUILD_DIR)/sim_$*.log 2>&1 || \
-	  { tail -40 $(BUILD_DIR)/sim_$*.log; exit 1; }
+	$(call verilate,$(BUILD_DIR)/sim_$*,amu_tb,-I$(RTL_DIR) -Idv/tb -f $(RTL_LIST) -f dv/tb.f $(BUILD_PARAMS_$*))
 
 $(BUILD_DIR)/exec_unit/Vamu_exec_tb: $(RTL_LIST) $(BUILD_DIR)/flags $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f dv/tb/amu_tb_fp.svh
-	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -f $(RTL_LIST) -f dv/unit/exec/tb.f --top-module amu_exec_tb \
-	  -Mdir $(BUILD_DIR)/exec_unit > $(BUILD_DIR)/exec_unit.log 2>&1 || \
-	  { tail -40 $(BUILD_DIR)/exec_unit.log; exit 1; }
+	$(call verilate,$(BUILD_DIR)/exec_unit,amu_exec_tb,-I$(RTL_DIR) -f $(RTL_LIST) -f dv/unit/exec/tb.f)
 
 # The same bench on the RAM macro tiles and their simulation model.
 $(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb: $(RTL_LIST) $(BUILD_DIR)/flags $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f syn/models/fakeregfile_128x64.v \
   dv/tb/amu_tb_fp.svh
-	$(VERILATOR) $(SIM_FLAGS) -DSYNTHESIS -I$(RTL_DIR) syn/models/fakeregfile_128x64.v -f $(RTL_LIST) \
-	  -f dv/unit/exec/tb.f --top-module amu_exec_tb -Mdir $(BUILD_DIR)/exec_unit_macro \
-	  > $(BUILD_DIR)/exec_unit_macro.log 2>&1 || { tail -40 $(BUILD_DIR)/exec_unit_macro.log; exit 1; }
+	$(call verilate,$(BUILD_DIR)/exec_unit_macro,amu_exec_tb,-DSYNTHESIS -I$(RTL_DIR) \
+	  syn/models/fakeregfile_128x64.v -f $(RTL_LIST) -f dv/unit/exec/tb.f)
 
 # The FP adder against the FADD vector files.
 FP_VECTORS := $(CURDIR)/dv/tests/cases
 $(BUILD_DIR)/fp_add_unit/Vamu_fp_add_tb: $(RTL_LIST) $(BUILD_DIR)/flags $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/fp_add/*.sv) dv/unit/fp_add/tb.f dv/tb/amu_tb_fp.svh
-	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -f $(RTL_LIST) -f dv/unit/fp_add/tb.f --top-module amu_fp_add_tb \
-	  '-DAMU_FP_VECTORS="$(FP_VECTORS)"' -Mdir $(BUILD_DIR)/fp_add_unit > $(BUILD_DIR)/fp_add_unit.log 2>&1 || \
-	  { tail -40 $(BUILD_DIR)/fp_add_unit.log; exit 1; }
+	$(call verilate,$(BUILD_DIR)/fp_add_unit,amu_fp_add_tb,-I$(RTL_DIR) -f $(RTL_LIST) -f dv/unit/fp_add/tb.f \
+	  '-DAMU_FP_VECTORS="$(FP_VECTORS)"')
 
-unit: $(BUILD_DIR)/exec_unit/Vamu_exec_tb $(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb \
-  $(BUILD_DIR)/fp_add_unit/Vamu_fp_add_tb
+unit:
+	@$(MAKE) --no-print-directory -j $(JOBS) $(UNIT_BINS)
 
 # TEST
 # Runs every line of dv/tests.list and the unit benches. Tests named in
 # dv/known_issues.list may fail without failing the target.
-test: sim unit
+test:
+	@$(MAKE) --no-print-directory -j $(JOBS) $(SIM_BINS) $(UNIT_BINS)
 	@scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
 
 # COVERAGE
@@ -133,7 +149,7 @@ coverage: test
 TEST_BUILD = $(shell awk '$$1 == "$(TEST)" { print $$2; exit }' dv/tests.list)
 test-one: $(RTL_LIST)
 	@if [ "$(TEST)" = exec_unit ] || [ "$(TEST)" = exec_unit_macro ]; then \
-	  $(MAKE) --no-print-directory unit RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
+	  $(MAKE) --no-print-directory $(BUILD_DIR)/$(TEST)/Vamu_exec_tb RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
 	elif [ "$(TEST)" = fp_add_unit ]; then \
 	  $(MAKE) --no-print-directory $(BUILD_DIR)/fp_add_unit/Vamu_fp_add_tb \
 	    RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
@@ -144,19 +160,31 @@ test-one: $(RTL_LIST)
 	@scripts/run_tests.sh $(BUILD_DIR) 1 $(TEST)
 
 # FORMAL
-# The proof tasks of formal/amu.sby run side by side, one process each. A
-# task that fails, times out or stays undecided fails the target.
+# Every task of formal/amu.sby is a sby run of its own with one process at a
+# time, JOBS runs at once and the longest first. A task's time-out then counts
+# from its own start and not from its wait for a free core. A task that fails,
+# times out or stays undecided fails the target.
 SBY ?= sby
-FORMAL_TASKS ?= responses order ownership snoop_fill snoop_held \
-  reach_responses reach_order reach_ownership reach_snoop
+FORMAL_TASKS ?= snoop_held order reach_ownership snoop_fill reach_order ownership reach_snoop \
+  reach_responses responses
+FORMAL_RUNS := $(foreach task,$(FORMAL_TASKS),$(BUILD_DIR)/formal/$(task).run)
+
 formal: $(RTL_LIST)
 	@mkdir -p $(BUILD_DIR)/formal
 	@start=$$(date +%s); rc=0; \
-	$(SBY) -f -j $(JOBS) --prefix $(BUILD_DIR)/formal/amu formal/amu.sby $(FORMAL_TASKS) \
-	  > $(BUILD_DIR)/formal/sby.log 2>&1 || rc=$$?; \
-	grep -E "DONE|summary: (Elapsed|engine_0 .*(returned|reached))" $(BUILD_DIR)/formal/sby.log || true; \
-	echo "formal: $$(( $$(date +%s) - start )) s wall, sby exit $$rc"; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_RUNS) || rc=$$?; \
+	for task in $(FORMAL_TASKS); do \
+	  grep -hE "DONE|summary: (Elapsed clock|engine_0 .*(returned|reached))|ERROR" \
+	    $(BUILD_DIR)/formal/amu_$$task/logfile.txt 2>/dev/null || echo "formal: $$task left no log"; \
+	done; \
+	echo "formal: $$(( $$(date +%s) - start )) s wall, $(JOBS) tasks at once, make exit $$rc"; \
 	exit $$rc
+
+# The jobserver of the make above is hidden from sby, which would otherwise
+# take a slot from it for every process of a task.
+$(BUILD_DIR)/formal/%.run: FORCE
+	@MAKEFLAGS= $(SBY) -f -j 1 -d $(BUILD_DIR)/formal/amu_$* formal/amu.sby $* \
+	  > $(BUILD_DIR)/formal/$*.log 2>&1
 
 # PROTOCOL MODELS (outside CI)
 # A model that runs past five minutes fails.
@@ -256,15 +284,15 @@ gls: gls-synth dv/gls/amu_gls_tb.sv syn/models/fakeregfile_128x64.v
 	@grep -q "^amu_gls_tb: PASS" $(BUILD_DIR)/gls/amu_gls.log
 
 gls-rtl: $(RTL_LIST) dv/gls/amu_gls_tb.sv
-	$(VERILATOR) $(SIM_FLAGS) -I$(RTL_DIR) -f $(RTL_LIST) dv/gls/amu_gls_tb.sv --top-module amu_gls_tb \
-	  $(filter-out -GFP_EN=% -GSYNC_EN=%,$(GLS_PARAMS)) -Mdir $(BUILD_DIR)/gls_rtl > $(BUILD_DIR)/gls_rtl.log 2>&1 || \
-	  { tail -40 $(BUILD_DIR)/gls_rtl.log; exit 1; }
+	$(call verilate,$(BUILD_DIR)/gls_rtl,amu_gls_tb,-I$(RTL_DIR) -f $(RTL_LIST) dv/gls/amu_gls_tb.sv \
+	  $(filter-out -GFP_EN=% -GSYNC_EN=%,$(GLS_PARAMS)))
 	$(BUILD_DIR)/gls_rtl/Vamu_gls_tb +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD_DIR)/gls_rtl/amu_gls.log
 	@grep -q "^amu_gls_tb: PASS" $(BUILD_DIR)/gls_rtl/amu_gls.log
 
 # MUTANTS
+MUTANT_JOBS ?= $(JOBS)
 mutants:
-	@scripts/mutants.sh
+	@MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -21,4 +21,5 @@ OLD=$old NEW=$new awk -v n="$line" '
   END { exit !hit }' "$file" > "$dir/gate/$(basename "$file")"
 cp "dv/eqy/$id.eqy" "$dir/"
 cd "$dir"
-eqy -j "${EQY_JOBS:-2}" -f "$id.eqy"
+cores=$(nproc)
+eqy -j "${EQY_JOBS:-$(( cores > 1 ? 2 : 1 ))}" -f "$id.eqy"

@@ -184,7 +184,7 @@ run_row() {
   mkdir -p "$dir"
   # A row claimed equivalent is proved again with eqy instead of simulated.
   if [[ ${field[7]:-} == equivalent:* ]]; then
-    if "$repo/scripts/mutant_eqy.sh" "$id" < /dev/null > "$dir/log" 2>&1 \
+    if EQY_JOBS=1 "$repo/scripts/mutant_eqy.sh" "$id" < /dev/null > "$dir/log" 2>&1 \
         && grep -q "DONE (PASS" "$dir/log"; then
       result=equivalent
     fi
@@ -201,7 +201,7 @@ run_row() {
       END { exit !hit }' "$file" > "$dir/$file"; then
     echo "old text not found on line $line of $file" > "$dir/log"
   else
-    make -C "$repo" RTL_DIR="$dir/rtl" BUILD_DIR="$dir" COVERAGE=0 test-one TEST="$test" < /dev/null > "$dir/log" 2>&1
+    make -C "$repo" -j 1 RTL_DIR="$dir/rtl" BUILD_DIR="$dir" COVERAGE=0 test-one TEST="$test" < /dev/null > "$dir/log" 2>&1
     summary=$(grep -E '^tests: [0-9]+ passed, [0-9]+ failed' "$dir/log" | tail -1)
     if [[ $summary =~ ([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then
       if [ "${BASH_REMATCH[1]}" -gt 0 ]; then
@@ -227,7 +227,9 @@ while IFS= read -r row; do
   rows+=("$row")
 done < "$table"
 
-printf '%s\0' "${rows[@]}" | xargs -0 -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_row "$1"' _ {}
+# Every row runs one process at a time, so one row per core.
+jobs=${MUTANT_JOBS:-$(nproc)}
+printf '%s\0' "${rows[@]}" | xargs -0 -P "$jobs" -I{} bash -c 'run_row "$1"' _ {}
 
 # A survivor with a reason in the waiver column is waived, two at most. A
 # row whose reason starts with "equivalent:" passes only if eqy proves it. A
