@@ -51,3 +51,13 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 # cells, so pins may sit on neighbouring tracks.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT = 100
+
+# HOLD REPAIR
+# Hold is repaired after clock tree synthesis from estimated wires. On the
+# routed coherent requester a macro read address driven straight from a
+# pointer flop then missed hold by 2.3 ps at the fast corner, so the repair
+# keeps 20 ps in hand.
+export HOLD_SLACK_MARGIN = 20
+
+# PIN PLACEMENT
+export PRE_IO_PLACEMENT_TCL = $(AMU_ROOT)/syn/io_pins.tcl

@@ -25,25 +25,26 @@ if {$::env(DESIGN_NAME) eq "amu_top"} {
   set_false_path -from [get_ports rst_ni]
 }
 
-# DATAPATH BLOCK
-# In the top level fill_line_i and victim_req_i are launched by flops on the
-# same clock tree as the line store macros, so their hold window starts at the
-# tree's insertion delay and their minimum delay is referenced to a macro clock
-# pin. OpenSTA keeps one reference pin per port and clock, so their maximum
+# INNER UNITS
+# Laid out alone, an inner unit sees its inputs at ports, but in the top level
+# every one of them is launched by a flop on the same clock tree, so its hold
+# window starts at the tree's insertion delay. Their minimum delay is therefore
+# referenced to a clock pin inside the unit (a line store macro in the datapath
+# block). OpenSTA keeps one reference pin per port and clock, so their maximum
 # delay goes on a virtual clock of the same period to stay at the ideal edge.
-if {$::env(DESIGN_NAME) eq "amu_datapath"} {
-  set macro_clock_pin [get_pins -quiet \
-    {u_line_store.g_bank\[0\].u_bank.g_macro.g_row\[0\].g_col\[0\].u_macro/wclk}]
-  set fill_inputs [get_ports -quiet {fill_line_i[*]}]
-  set victim_inputs [get_ports -quiet {victim_req_i[*]}]
-  if {[llength $macro_clock_pin] != 1 || [llength $fill_inputs] == 0 ||
-      [llength $victim_inputs] == 0} {
-    error "amu_datapath: macro clock pin or launched input ports not found"
+if {$::env(DESIGN_NAME) ni {amu_top amu_always_on}} {
+  if {$::env(DESIGN_NAME) eq "amu_datapath"} {
+    set reference_pin [get_pins -quiet \
+      {u_line_store.g_bank\[0\].u_bank.g_macro.g_row\[0\].g_col\[0\].u_macro/wclk}]
+  } else {
+    set reference_pin [lindex [all_registers -clock_pins] 0]
+  }
+  if {[llength $reference_pin] != 1 || [llength $non_clock_inputs] == 0} {
+    error "$::env(DESIGN_NAME): no clock pin to reference the unit inputs to"
   }
 
-  set launched_inputs [concat $fill_inputs $victim_inputs]
   create_clock -name core_clock_ideal -period $clk_period
-  set_input_delay -max $io_max -clock core_clock_ideal $launched_inputs
-  set_input_delay -min $io_min -clock $clk_name -reference_pin $macro_clock_pin \
-    -add_delay $launched_inputs
+  set_input_delay -max $io_max -clock core_clock_ideal $non_clock_inputs
+  set_input_delay -min $io_min -clock $clk_name -reference_pin $reference_pin \
+    -add_delay $non_clock_inputs
 }

@@ -74,10 +74,16 @@ foreach path_end [lrange $worst_ends 0 [expr {$detail_count - 1}]] {
 # ENDPOINTS BY UNIT
 set failing [dict create]
 set worst_by_unit [dict create]
+set worst_path [dict create]
 foreach path_end [find_timing_paths -path_delay max -scenes $corner -group_path_count 1000000 \
                     -endpoint_path_count 1 -slack_max 1e9] {
-  set unit [unit_of [get_full_name [get_property $path_end endpoint]]]
+  set end_name [get_full_name [get_property $path_end endpoint]]
+  set unit [unit_of $end_name]
   set slack [get_property $path_end slack]
+  if {![dict exists $worst_path $unit] || $slack < [lindex [dict get $worst_path $unit] 0]} {
+    dict set worst_path $unit [list $slack \
+      [get_full_name [get_property $path_end startpoint]] $end_name]
+  }
   tally worst_by_unit $unit $slack
   if {$slack < 0} {
     tally failing $unit $slack
@@ -97,6 +103,11 @@ dict for {unit stats} $worst_by_unit {
   lassign $stats count worst
   set fail_count [expr {[dict exists $failing $unit] ? [lindex [dict get $failing $unit] 0] : 0}]
   puts $fh [format "%-16s %9d %7d %9.1f" $unit $count $fail_count $worst]
+}
+puts $fh "\nworst path by unit"
+dict for {unit path} $worst_path {
+  lassign $path slack start end
+  puts $fh [format "%-16s %9.1f  %s -> %s" $unit $slack $start $end]
 }
 puts $fh "\nworst $detail_count paths"
 puts $fh [join $depth_lines "\n"]
