@@ -236,9 +236,9 @@ Pipeline rules:
 - A fill travels with the head op of its line. That op takes its word from
   the fill buffer and no forward, and in E5 writes all 512 bits whatever it
   did. No other op of the line issues before that write.
-- The read port serves op reads first. Victim reads and snoop-release reads
-  take cycles in which E1 needs no read, and a snoop read that has waited 4
-  cycles goes first.
+- The read port serves the op read in E1 first, then a snoop release read,
+  then a victim read. A snoop read therefore waits only for op reads, and
+  the snoop hold keeps that wait to 4 cycles (Snoop answer order).
 - A wait parks, and a write notifies the monitor, at the same stage and in
   program order, so a write right behind a wait always wakes it.
 - Nothing in the pipeline waits for a response credit. Completions go to the
@@ -248,6 +248,15 @@ Pipeline rules:
   record because a fill, snoop or eviction may change it in between.
 - Head and tail of a chain are updated in one place. An append that meets the
   issue of the last entry makes the new entry the head.
+- The link of a new entry behind its chain's tail is decided from flops. A
+  request in I2 whose chain is not empty always appends, because the fast
+  path needs an empty chain and only a miss stalls. The fast-path decision,
+  which the snoop hold reaches late in the cycle, therefore stays off the
+  request table's next pointers.
+- E5 drives a write enable per bank, decoded from its word and fill flag, as
+  well as the lane enables. Before placement each lane enable drives the 32
+  mask pins of its bank's two macros and settles late, so the macros' write
+  enables do not wait for it.
 
 Line states
 -----------
@@ -290,11 +299,12 @@ few readers that need them compare slots.
   (a closed line only issues the one op the snoop lets through).
 - A line is written only while Filling, UniqueClean or UniqueDirty.
 - The evictor starts at most one eviction per cycle while Invalid plus
-  Evicting lines are fewer than EVICT_LOW_WATER and a writeback id is free.
-  It picks by clock sweep a UniqueClean or UniqueDirty line that is not
-  pinned, not closed, with an empty chain, no op in flight and no monitor key.
-  The line is Evicting from the cycle it is picked. During a drain the low
-  water mark is ignored.
+  Evicting lines are fewer than EVICT_LOW_WATER and a writeback id will be
+  free for it. It picks by clock sweep a UniqueClean or UniqueDirty line that
+  is not pinned, not closed, with an empty chain, no op in flight and no
+  monitor key. The line is Evicting from the cycle it is picked, and the
+  coherent requester sees the eviction one cycle later. During a drain the
+  low water mark is ignored.
 - A miss that finds no Invalid slot waits in I2 for the next WbAck.
 - A request that hits an Evicting line chains on it, and the WbAck turns the
   slot into a fetch of the same line.
@@ -305,6 +315,41 @@ few readers that need them compare slots.
 - Only the fill head needs its fill buffer number, so each of the 8 buffers
   keeps the slot it was granted to until its head issues, and P2 finds the
   buffer by comparing slots.
+
+The evictor runs in three cycles:
+
+- Sweep. A window of 8 lines is searched for a candidate, which is held with
+  its tag read from the tag copy. A line with its use bit set is passed over
+  once and the bit is cleared.
+- Check. The held candidate is checked again against the records of this
+  cycle, the ops in E1 to E5 and the request in I1. If it passes, the line
+  turns Evicting at the end of the cycle, the counts move and the request is
+  loaded into a register.
+- Send. The register drives the eviction to the coherent requester.
+
+The register sits after the check, so every rule of the evictor is decided in
+the cycle the line record changes, from that cycle's records. Nothing can
+take the line between the check and the send, because an Evicting line is
+not open for issue, and its chain was empty and not pinned in I2 at the check,
+so no op of it waits or is in flight. The pick bits loaded in the check cycle
+come from that empty chain. A request that hits the line in the send cycle
+chains on it as on any Evicting line. A snoop that looks it up finds it
+Evicting and answers at once, from the Evicting-with-WriteBack flag and the
+data that stays in the store until WbAck. No monitor key can be set, since
+that needs an op of the line. The low-water count takes the line from the
+check cycle, as before. The extra cycle therefore only delays the WriteBack
+or Evict on the home port.
+
+The register keeps the snoop pin, the candidate check and the record reads
+off the writeback queue, whose counters missed the 94 ps setup margin by
+about 70 ps. Because a taken line must be accepted, the writeback counts its
+free ids and tells the evictor it is ready only when an id is left over after
+the request now arriving (two free, or one free and nothing arriving). Two
+evictions in a row still go out on consecutive cycles while ids are free. The
+request in the register counts as directory work, so both units stay clocked
+for it, and the idle and drain status see it as a busy line. The request
+carries the tag read at the sweep. The line is held at the check and Evicting
+at the send, so no allocation can rewrite that tag in between.
 
 Counts over all lines are counters moved by the events, never sums over the
 records:
@@ -387,9 +432,9 @@ were one module. Area includes the RAM macros of the tag copies.
      - 22,450
      - 22,188
 
-In the full-size ``make synth`` the line directory is 172,020 cells and
+In the full-size ``make synth`` the line directory is 172,549 cells and
 meets the clock at the slow corner before placement, worst setup slack
-+103.1 ps on 19,657 endpoints.
++309.6 ps on 19,709 endpoints.
 
 What was cut:
 
@@ -420,7 +465,9 @@ Coherent requester
 
 - A fetch takes a fetch slot and sends ReadUnique in the same cycle. The slot
   is freed in the cycle its Grant arrives. Lines waiting for a slot are served
-  in order.
+  in order. A miss in I2 drives its slot and line on the fetch port whether it
+  allocates or not, so only the valid bit waits for the allocation decision
+  and the fetch queue's snoop compare starts from flops.
 - Grant data goes to one of FILL_BUFS fill buffers (8 by default, one GNT
   credit each), and GrantAck goes out on SRSP. The buffer is freed at the head op's E5 write.
 - Retry puts the slot in backoff for RETRY_BACKOFF cycles, then ReadUnique
@@ -438,6 +485,11 @@ Coherent requester
   never reaches the line states. A SnpResp that gives up its line is not
   taken in a cycle in which a line read is granted, so only one line is
   given up per cycle.
+- The tracker in SENT decides from the line's chain whether the line is
+  fetched again. That line is closed, so none of its ops issues and the fast
+  path never takes a request for it. Its chain after the cycle is therefore
+  the chain now or a request in I2 pinning the line, both read from flops,
+  and the fast-path decision stays out of the tracker phases.
 - The drain stops request credits, wakes every monitor key, answers waits
   that would park with NOT_PARKED, evicts every line once its chain is done,
   and reports done when the ingress holds all 8 credits with an empty FIFO,
@@ -447,6 +499,102 @@ Coherent requester
   as the peer's full count. The initial grant makes this exact unless we
   spend a credit of a channel before its grant is complete and the channel
   never fills up again before the drain.
+
+Snoop answer order
+~~~~~~~~~~~~~~~~~~
+
+The trackers keep their ready answers in age order in ``older_q``. An answer
+that becomes ready is younger than every answer already waiting, and answers
+that become ready in one cycle are ordered by tracker index. Each cycle the
+pick takes the oldest ready answer that can go. A SnpResp needs an SRSP
+credit and the flit register, which the flight of a granted read takes in
+the cycle after the grant. A SnpResp that gives up its line also needs a
+cycle with no snoop read grant. A SnpRespData needs a credit and a free read
+register, and it loads its line read when picked.
+
+Two other users share these resources, and neither delays an answer:
+
+- Victim reads of the writeback take the read port only in cycles in which
+  no snoop read is loaded and E1 needs no read. A snoop read is refused only
+  by op reads. A victim read gives up no line and its data never reaches
+  the SRSP flit register, so it does not hold back a SnpResp either.
+- A GrantAck is loaded into the SRSP flit register only in a cycle in which
+  no answer is picked and no snoop read is in flight. It never takes a cycle
+  in which an answer can go. It does spend an SRSP credit, and a cycle left
+  without a credit is added to the bound by the specification.
+
+A SnpRespData is not picked while an older SnpResp is ready. This holds for
+every SnpResp, whether or not it gives up its line. Without the rule a
+younger SnpRespData could load its read in the grant cycle of the read ahead
+of it, and its own grant would hold the SnpResp back again. Back-to-back
+grants also keep the flit register busy, so a SnpResp that keeps its line
+could be held back the same way.
+
+"Older" is the order the pick already uses, so an answer becoming ready now
+is younger than one in the ANSWER phase. In the trackers this is one more
+term in ``eligible`` of a SnpRespData, which is cleared when another tracker
+has ``ready`` set and ``ready_data`` clear and is older by that order. The
+read port, the hold and the release are unchanged. A SnpRespData held back
+by the rule loads its read late and so sets the issue hold at once, which
+costs one issue cycle. The term reads only the ready state and the order,
+not this cycle's read grant, so it adds no path from the read port to the
+pick. The assertion ``SnoopDataBehindResp`` checks the rule.
+
+With the rule in place only answers ahead of ours can delay it. An answer is
+ahead of ours when it is older or was picked before ours became ready. A line
+read pending or granted while a SnpResp waits always belongs to an answer
+ahead of it, and SnpRespData answers load their reads in age order. The pick
+never takes a younger answer in a cycle in which ours can go. A younger
+SnpResp taken while ours cannot go needs no read and leaves the flit register
+free for the next cycle, but it does spend an SRSP credit. The Tresco-AMU
+interface specification (Snoops) adds every cycle without a credit to the
+bound, so the figures below count cycles with a credit. Four trackers give
+at most three answers ahead, because a tracker that answers and takes a new
+snoop becomes ready after ours.
+
+A SnpResp is held back only in a cycle in which an answer ahead is picked, a
+read of an answer ahead is granted, or such a read is in flight. A
+SnpRespData ahead therefore costs it at most 3 cycles (pick, grant and
+flight), and a SnpResp ahead 1. Cycles in which a read ahead is refused the
+port cost nothing, because the SnpResp can go in them.
+
+A SnpRespData alone is on SRSP 7 cycles after it is ready: picked at once,
+the read refused for up to 4 cycles, granted, then 2 cycles to the port. A
+read that is loaded 3 or more cycles after its answer became ready sets the
+issue hold at once. E1 can then hold an op that needs a read in the next
+cycle only, and no victim read goes ahead of a snoop read, so the read is
+granted within 2 cycles of the load (``SnoopLateReadTwo``). Our read is
+therefore granted by the latest of:
+
+- 5 cycles after our answer is ready
+- 2 cycles after the grant of the last read ahead, since our read then
+  loads in that grant cycle
+- 3 cycles after the pick of the last SnpResp ahead, since our read then
+  loads in the next cycle
+
+The second term gives 2 cycles per SnpRespData ahead, as before the rule.
+The third is largest when the SnpResp has the two other answers ahead of it,
+at most 3 x 2 + 3 = 9 cycles after our answer is ready, which is within the
+second term's 5 + 2 x 3 = 11 for three answers ahead.
+
+.. list-table:: Ready to SRSP, cycles with an SRSP credit
+   :header-rows: 1
+   :widths: 22 20 34 24
+
+   * - answer
+     - alone
+     - added by each answer ahead
+     - three answers ahead
+   * - SnpRespData
+     - 7
+     - 2
+     - 13
+   * - SnpResp
+     - 1
+     - 3 for a SnpRespData, 1 for a SnpResp
+     - 10
+
+The Budgets table takes these figures into the snoop bound.
 
 Coherent requester area
 -----------------------
@@ -797,6 +945,126 @@ error. amu_top checks in simulation that no gated unit sees an input event.
 Each outbound credit counter also keeps the largest count it has held since
 link-up, which the drain takes as the peer's full count.
 
+Request credit return
+~~~~~~~~~~~~~~~~~~~~~
+
+amu_ports registers the pop of the request front buffer in ``pop_q`` and
+counts the freed entry from that register, one cycle after the pop. The head
+register and the tail still move in the cycle I1 takes the head, so intake
+stays at one request per cycle. Only the credit of the freed entry is a cycle
+later.
+
+The reason is timing. ``pop`` needs ``head_valid_q`` and ``head_pop_i``, and
+``head_pop_i`` is the directory's ``dec_ready_o``, which depends on the I2
+stall and so on the line records. In the full-size synthesis the worst
+endpoint was ``credits_q``, with 6.5 ps of slack, at the end of a path from a
+line state flop of ``u_line_dir`` through the I2 stall, ``dec_ready_o``,
+``pop`` and ``freed`` into the counter and ``credit_d``. With ``pop_q`` the
+request credit counter and ``fab_req_credit_o`` are fed only by flops of
+amu_ports, the tail count of amu_ingress, the drain bit of amu_regs and the
+request port inputs. ``pop_q`` is loaded straight from ``pop``. The head
+register and the tail moves still follow ``dec_ready_o`` in the same cycle,
+as they must for one request per cycle. In ``make synth`` after the change
+the worst endpoint of amu_ports is an SRSP credit counter at +97.0 ps, and
+its head register keeps at least that much, and the ingress tail more.
+
+The register is in amu_ports on ``clk_i``, not in amu_ingress, so it is
+clocked in every cycle and a freed entry cannot be lost when the ingress gate
+closes.
+
+.. list-table:: Request credit registers in amu_ports
+   :header-rows: 1
+   :widths: 20 80
+
+   * - register
+     - meaning
+   * - ``pop_q``
+     - an entry left the head in the last cycle and is not yet in
+       ``credits_q``. Reset to 0.
+   * - ``credits_q``
+     - freed entries whose credit has not been returned. Reset to 8, which
+       is the initial grant after link-up.
+   * - ``credit_q``
+     - drives ``fab_req_credit_o``
+
+The credits the fabric holds by our count are 8 less ``credits_q``, ``pop_q``
+and the FIFO occupancy. A pop moves one credit from the occupancy to
+``pop_q``, and the next cycle moves it into ``credits_q``, so the sum stays
+exact. The drop check must include ``pop_q``. In the cycle after a pop the
+entry is already free but its credit is neither in ``credits_q`` nor handed
+out, and without ``pop_q`` the check would take one flit sent without a
+credit. A credit still counts as held by the fabric from the cycle it is on
+``fab_req_credit_o``, as before. ``credits_home_o`` still compares
+``credits_q`` alone, so it cannot rise while ``pop_q`` holds a freed entry.
+
+.. list-table:: Credit of a request that finds the FIFO empty
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - cycle
+     - before
+     - with ``pop_q``
+   * - t
+     - flit valid on the port, loaded into the head
+     - same
+   * - t+1
+     - I1 takes the head (pop)
+     - same
+   * - t+2
+     - credit on ``fab_req_credit_o``
+     - ``pop_q`` set, credit decided
+   * - t+3
+     - the fabric may send on it
+     - credit on ``fab_req_credit_o``
+   * - t+4
+     -
+     - the fabric may send on it
+
+The credit loop, from the pop of an entry to the pop of the request sent on
+its credit, grows from 3 to 4 cycles. One request per cycle therefore needs 4
+credits in the loop and the fabric has 8, so we keep the count and the FIFO
+depth at 8. With I1 popping in every cycle, the credits of the entries
+popped in the last three cycles are in the loop (in ``pop_q``, on the credit
+wire, or spent on the flit now on the request port). The other 5, against 6
+before, are with the fabric or in the FIFO, so the fabric always has a credit
+to send on or the FIFO a request to offer.
+
+- ``same_line_stream``: after the first fill every op hits and I1 takes one
+  per cycle, so the fabric never runs out of credits and sends in every
+  cycle. No cycle is lost, and the stream stays at one op per cycle.
+- ``cold_line_stream``: the rate is set by the 32 fetch slots (about 0.516
+  per cycle). The backlog waits in the request table and, once the table is
+  full, in a full FIFO, so a freed table entry takes the next request from
+  the FIFO without waiting for a credit. Intake can run at one per cycle,
+  about twice what the fetch slots drain, so the 0.519 we measured does not
+  depend on the credit loop.
+
+Nothing else at the port moves:
+
+- Link-up still hands out the 8 initial credits one per cycle from the cycle
+  after link-up, because ``credits_q`` resets to 8 and ``pop_q`` to 0. No
+  flit can be taken before link-up, so ``pop_q`` is 0 in the first cycles
+  after reset.
+- The drain gates ``credit_d`` directly, as before, so request credits stop
+  as soon after the CTRL write as they did. A freed entry goes through
+  ``pop_q`` into ``credits_q`` and is kept there. CREDIT_RETURN flits are
+  counted from the port in their own cycle, not through ``pop_q``, so
+  DRAIN_DONE waits for the last one as before.
+- Outside a drain, a CREDIT_RETURN's own credit can still come back in the
+  next cycle.
+
+The port shows a pop one cycle later, so the forward-progress count under
+Snoops in the interface specification reads the request credits up to and
+including cycle s+2 for a Snoop valid on SNP in cycle s, and the
+CREDIT_RETURN flits up to and including s+1. A credit on ``fab_req_credit_o``
+in s+2 was decided in s+1 from ``pop_q``, which holds the pop of cycle s, and
+from a CREDIT_RETURN taken in s+1. The count is therefore the number of
+requests popped by cycle s, the same requests the count selected before,
+less the credits ``credits_q`` holds in s+2. That is 0 except during the
+initial grant, in a drain, and from a cycle in which a pop and a
+CREDIT_RETURN freed two entries until a cycle frees none. The count then
+only leaves requests out.
+
 Unit interfaces
 ---------------
 
@@ -874,7 +1142,9 @@ Types are from amu_pkg. Every unit also has ``clk_i`` and ``rst_ni``.
    * - evict_o, evict_ready_i
      - out, in
      - amu_evict_req_t
-     - start a WriteBack or Evict
+     - start a WriteBack or Evict, registered a cycle after the line turns
+       Evicting. Ready means a writeback id stays free for an eviction taken
+       now
    * - wb_ack_i
      - in
      - amu_wb_ack_evt_t
@@ -1025,7 +1295,9 @@ Types are from amu_pkg. Every unit also has ``clk_i`` and ``rst_ni``.
        retry_backoff_o, drain_o, drain_done_o, idle_gate_en_o, irq_o out.
    * - amu_line_store
      - rd_en_i, rd_slot_i, rd_bank_en_i, rd_data_o (one cycle, old data on a
-       same-address write), wr_en_i, wr_slot_i, wr_lane_en_i, wr_data_i
+       same-address write), wr_en_i, wr_bank_en_i, wr_slot_i, wr_lane_en_i,
+       wr_data_i. A bank's write enable is wr_en_i with its bank bit, which
+       must agree with its lane enables.
    * - amu_ram_1r1w
      - DEPTH, WIDTH, LANE_W. One read port (registered) and one write port
        with a lane mask. Tiles fakeregfile_128x64 macros in synthesis.
@@ -1048,8 +1320,8 @@ Budgets
    * - one atomic per cycle to one line
      - Two-stage issue with the head bypass, the single-cycle ALU loop with
        lane forwarding, one entry, one completion and one response per cycle.
-       8 request credits cover the fabric's credit loop. FP adds to one lane
-       are held to one per 3 cycles by the adder.
+       8 request credits cover the 4-cycle request credit loop. FP adds to
+       one lane are held to one per 3 cycles by the adder.
    * - 0.5 per cycle to cold lines, home at 60 cycles
      - A fetch slot is busy about 62 cycles (ReadUnique out, 60 at the home,
        Grant in), so 32 slots give 32 / 62 = 0.516 per cycle, 3 % above the
@@ -1063,26 +1335,28 @@ Budgets
        half load. No cycle may be added between slot allocation, ReadUnique,
        Grant and slot release.
    * - under 5 % of flop-cycles with no traffic
-     - Only the always-on part is clocked when idle: 398 flops in the default
+     - Only the always-on part is clocked when idle: 400 flops in the default
        build, counted from the Yosys elaboration (``scripts/flop_count.py``).
-       ``idle_power`` measured 1.024 % (``make test``), the same with 96
-       waits parked.
+       ``idle_power`` measured 1.026 %, the same with 96 waits parked.
    * - snoop answered within a stated bound
      - We state 25 cycles. A lone dirty snoop that needs its forced op takes
        16: lookup 1, classify and force 1, pick and issue 2, E1 to E5 5, the
        read port refused up to 4, read 1, answer on the port 2. Each of the
        three other snoop trackers can cost one pick or read cycle, 3 in all,
        and up to three answers ahead of ours cost 2 cycles each, 6 in all.
-       A SnpResp that gives up its line also waits out the read grant and
-       the flight of a SnpRespData ahead of it, which are that answer's 2
-       cycles, and it needs no read, so a clean line stays within the dirty
-       line's figure. The fill head and the forced op are picked from their
-       Grant and classify events, so the lagging pick bits add nothing to
-       this. With the release taken from the SENT phase, ``snoop_bound``
-       measured 18 on the default build and 16 on the small one, and
+       A SnpRespData is not picked while an older SnpResp is ready, so
+       only answers ahead of ours delay it (Snoop answer order). A SnpResp
+       is on SRSP at most 10 cycles after it is ready, against 13 for
+       SnpRespData, so a clean line stays within the dirty line's figure,
+       at 22. Victim reads and GrantAcks add nothing to either figure,
+       because a snoop read goes ahead of every victim read and a GrantAck
+       only takes a cycle in which no answer can go. The fill head and the
+       forced op are picked from their Grant and classify events, so the
+       lagging pick bits add nothing to this. With the answer order in
+       place, ``snoop_bound`` measured 17 on the default build and 14 on
+       the small one, against 16 and 14 just before it, and
        ``close_snoop_contended`` 19 (their lines of the ``make test`` list,
-       run alone). Before that change ``snoop_bound`` measured 17 on the
-       default build (``make test``).
+       run alone).
 
 Busy lines are bounded by the 128 entries plus the 40 lines in writeback, so
 with 256 lines there is always a line the evictor can take.

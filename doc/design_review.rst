@@ -10,9 +10,11 @@ CR1 to CR5 come from the review of the closure changes, DR32 to DR34 were
 found while the held barrier setup and parked waits off the clock were built,
 and IR1 to IR4 in the review of the issue-stage change before its RTL.
 DR36 to DR40 were found in the closure work for the release. DR41 was found
-by a test, and HY1 to HY3 in the review of its fix before the RTL. D1 to D5
-are places where the design departs from the architecture those cases were
-found against.
+by a test, and HY1 to HY3 in the review of its fix before the RTL. DR42 to
+DR44 were found by synthesis with a margin kept for layout, and RA1, RB1 and
+RB2 in the review of the credit return and of the DR38 fix before their
+RTL. D1 to D5 are places where the design departs from the architecture
+those cases were found against.
 
 Tests are top-level tests unless marked (unit). A test marked not written yet
 does not exist, and its rule is already in the Tresco-AMU interface
@@ -525,10 +527,16 @@ with the yield of an op in P2 to a hit modelled.
        tracker reuse time of 7 cycles or more a free pair of cycles always
        comes, so the delay is bounded, but not by the budget's count.
      - medium
-     - None yet. The fix is to grant no line read for a younger answer
-       while an older clean answer that gives up its line is ready.
-     - ``close_snoop_contended`` (19 cycles worst) and the formal snoop
-       bound, within the windows they reach. No test aims at the case.
+     - A SnpRespData is not picked while an older SnpResp is ready,
+       whether or not that answer gives up its line, so only answers ahead
+       can delay an answer. The design notes (Snoop answer order) derive
+       25 cycles for a dirty line and 22 for a clean one from that.
+     - ``snoop_answer_order`` (default and small builds), which builds the
+       case on purpose with the home's tracker reuse at its least.
+       Assertion ``SnoopDataBehindResp``, which fails in ``snoop_bound``
+       when the rule is taken out of a copy of the RTL. The formal snoop
+       tasks cannot reach the case (two snoops are never outstanding
+       there), as the formal notes say.
    * - DR39
      - Found by planting faults in the pipeline model. E2 forwarding that
        takes E4 ahead of E3, or E5 ahead of both, gives no error, because
@@ -598,19 +606,15 @@ with the yield of an op in P2 to a hit modelled.
        config and SDC, which the requirements allow past 40,000 cells. The
        execute unit and the line store share one block, so that the RAM
        macros' write address, enable and mask come from the E5 flops as in
-       the top level. In that block the minimum input delay of
-       ``fill_line_i`` and ``victim_req_i``, which still reach macro pins
-       without a flop, is referenced to a macro clock pin, because flops on
-       the same clock tree launch them in the top level. The glue logic of
+       the top level. The minimum input delay of every input of an inner
+       unit is referenced to a clock pin inside the unit, because flops on
+       the same clock tree launch those inputs in the top level. The glue
+       logic of
        ``amu_top`` (about 1,900 cells) is not laid out. The gate-level run
        uses the whole top level's synthesized netlist.
-     - ``make pnr``, where the ingress, always-on, datapath, line
-       directory and sync engine blocks pass
-       and the request table leaves two DRC violations at its clock pin.
-       The coherent requester misses hold by 151.7 ps at CTS on its flit
-       registers. Laid out alone, the execute unit passed and the line
-       store missed hold by 102.6 ps after two attempts. ``make gls``
-       passes.
+     - ``make pnr`` (results in the README). Laid out alone, the execute
+       unit passed and the line store missed hold by 102.6 ps after two
+       attempts. ``make gls`` passes.
    * - D5
      - The architecture's fast path issues from I2 only when the request
        finds E1 free, so a hit that meets a chained op of another line in
@@ -619,3 +623,82 @@ with the yield of an op in P2 to a hit modelled.
      - A fast-path request takes E1 from a P2 op that is not firm, and P2
        keeps that op for the next cycle, as DR41 gives.
      - As for DR41.
+   * - DR42
+     - Found by ``make synth`` at full size. The request credit return
+       followed the ingress pop in the same cycle, and the pop follows the
+       I2 decision, so a 45-gate path ran from a line state flop of the line
+       directory to the credit counter in the always-on port, with 6.5 ps
+       of setup slack against the 94 ps kept for layout.
+     - medium
+     - The port registers the pop and returns the credit from that
+       register, so the credit loop is 4 cycles. 8 credits still give one
+       request per cycle. The specification gives the credit timing.
+     - ``same_line_stream`` (1.000 per cycle), ``request_no_credit``,
+       ``reset_first_cycle``, ``credit_return``. Assertions
+       ``TakenHasCredit``, ``CreditsBounded``. ``make synth``.
+   * - DR43
+     - Found by ``make synth`` at full size. Paths from the line directory
+       into the coherent requester (snoop tracker phase, snoop pin and the
+       evictor's pick into the writeback queue counters, and the
+       allocation decision into the fetch queue), from the fast-path
+       decision into the request table's links, and from the lane enables
+       into the line store macros' write enables kept less than the 94 ps
+       of setup slack held back for layout.
+     - medium
+     - The eviction request is registered after the evictor's check, and
+       the writeback says it is ready only while an id will be left for
+       the request in that register. A miss drives its slot and line on
+       the fetch port whatever the allocation decides. The link of a new
+       entry is decided from flops. E5 drives a write enable per bank.
+     - ``cold_line_stream`` (0.519 per cycle), ``evict_hits``,
+       ``snoop_meets_eviction``, the eviction and drain tests on the small
+       build, ``exec_unit`` and ``exec_unit_macro`` (unit). ``make synth``.
+   * - DR44
+     - Found by ``make synth`` after DR43. A snoop tracker in SENT decided
+       from the line's chain after the cycle whether the line is fetched
+       again, so the fast-path decision reached the tracker phases through
+       the append, and eight phase flops missed by up to 27.0 ps.
+     - medium
+     - The line is closed in SENT, so no op of it issues and the fast path
+       never takes a request for it. The tracker reads the chain now or a
+       request in I2 pinning the line, both from flops.
+     - ``snoop_bound``, ``close_snoop_contended``, ``snoop_forward_progress``
+       and assertion ``ReleaseChainNext``, that the chain read from flops
+       equals the chain after the cycle on every release. ``make synth``.
+   * - RA1
+     - Found in review of DR42 before the RTL. With the credit a cycle
+       later, a request popped in the cycle its line's Snoop arrives has its
+       credit out two cycles after the snoop, so the forward-progress rule
+       of the specification, which counted credits up to the cycle after
+       the snoop, no longer counted a request that was looked up before it.
+     - medium
+     - The rule counts credits up to two cycles after the snoop, less the
+       CREDIT_RETURN flits up to the cycle after it, which selects at least
+       the requests popped by the snoop's cycle. The reference model
+       follows it.
+     - ``snoop_forward_progress`` (default and small builds) and every
+       snoop test, through the reference model. No test pins the exact
+       boundary: with the model's count moved one cycle late every test of
+       the list still passed.
+   * - RB1
+     - Found in review of the DR38 fix before the RTL. If victim reads could
+       take free read cycles ahead of a snoop read that had not yet waited 4
+       cycles, three dirty snoops during a drain could take 34 cycles.
+     - medium
+     - None needed in the design. A loaded snoop read already goes ahead
+       of every victim read, and only op reads refuse it. The design notes
+       now state that priority.
+     - ``snoop_during_drain`` (three or four dirty snoops with WriteBacks
+       going out, default and small builds). Assertion
+       ``SnoopLateReadTwo``.
+   * - RB2
+     - Found in review of the DR38 fix before the RTL. If a victim read
+       counted as a line read for a SnpResp that gives up its line, or a
+       GrantAck could take the SRSP register from an answer, a clean answer
+       could wait for a whole drain or for every queued GrantAck.
+     - medium
+     - None needed in the design. A SnpResp waits only for a snoop read's
+       grant, and a GrantAck is loaded only when no answer is picked and no
+       snoop read is in flight. The design notes now say so.
+     - ``snoop_during_drain`` (a clean line snooped while WriteBacks go
+       out) and ``snoop_grantack_contention``, default and small builds.

@@ -15,8 +15,9 @@ Harness
 built and drives every input from free solver choices, limited by
 assumptions that follow the rules the specification sets for the peers. Each
 property is an immediate assertion over a little bookkeeping in the harness,
-which is the form ``read_slang`` takes. ``make formal`` runs the tasks of
-``formal/amu.sby`` side by side, one process each.
+which is the form ``read_slang`` takes. ``make formal`` runs every task of
+``formal/amu.sby`` as a sby run of its own, ``JOBS`` runs at a time (the
+core count by default) and the longest first.
 
 .. list-table:: Build in the proofs
    :header-rows: 1
@@ -238,72 +239,83 @@ Results
 
 Every proof is bounded. The depth is the number of cycles from reset that
 were checked, the reset cycle included, and nothing is claimed past it.
-The proof tasks run ``abc bmc3`` and the cover tasks ``smtbmc`` with yices.
+The proof tasks run ``abc bmc3`` and the cover tasks ``smtbmc`` with yices,
+one solver process per task.
 
-.. list-table:: Last run of ``make formal``
+.. list-table:: ``make formal JOBS=2`` on two cores
    :header-rows: 1
-   :widths: 18 10 8 10 14 14
+   :widths: 18 9 8 9 14 14 14
 
    * - task
      - mode
      - depth
      - result
-     - wall time
-     - process time
+     - wall time, first run
+     - wall time, second run
+     - process time, second run
    * - ``responses``
      - bmc
      - 16
      - pass
-     - 1 min 43 s
-     - 5 min 12 s
+     - 23 s
+     - 23 s
+     - 21 s
    * - ``order``
      - bmc
      - 30
      - pass
-     - 4 min 8 s
-     - 14 min 2 s
+     - 1 min 53 s
+     - 1 min 39 s
+     - 1 min 27 s
    * - ``ownership``
      - bmc
      - 30
      - pass
-     - 3 min 26 s
-     - 9 min 54 s
+     - 1 min 2 s
+     - 1 min 36 s
+     - 1 min 9 s
    * - ``snoop_fill``
      - bmc
      - 40
      - pass
-     - 4 min 43 s
-     - 19 min 32 s
+     - 1 min 27 s
+     - 2 min 42 s
+     - 1 min 53 s
    * - ``snoop_held``
      - bmc
      - 46
      - pass
-     - 6 min 15 s
-     - 23 min 46 s
+     - 2 min 50 s
+     - 3 min 23 s
+     - 2 min 51 s
    * - ``reach_responses``
      - cover
      - 16
      - pass
-     - 2 min 14 s
-     - 7 min 35 s
+     - 33 s
+     - 33 s
+     - 29 s
    * - ``reach_order``
      - cover
      - 30
      - pass
-     - 3 min 44 s
-     - 12 min 7 s
+     - 1 min 17 s
+     - 1 min 22 s
+     - 1 min 13 s
    * - ``reach_ownership``
      - cover
      - 30
      - pass
-     - 4 min 17 s
-     - 16 min 44 s
+     - 1 min 38 s
+     - 1 min 35 s
+     - 1 min 28 s
    * - ``reach_snoop``
      - cover
      - 26
      - pass
-     - 3 min 5 s
-     - 8 min 43 s
+     - 42 s
+     - 43 s
+     - 39 s
 
 .. list-table:: First cycle of each covered event
    :header-rows: 1
@@ -372,12 +384,20 @@ Why each depth covers its property:
   from cycle 18 on, so a held line that is idle or has new requests in the
   pipeline or waiting when the Snoop arrives.
 
-The times are from the ``make formal`` of one ``.ci/run`` on a clean clone,
-with ``JOBS`` = 8 on the 8-core machine while a layout used four cores. The
-whole target took 376 s. Process time is as sby reports it and includes
-building the model, about one minute a task. Held to two cores
-(``taskset -c 0,1``, so ``JOBS`` = 2) in an earlier ``.ci/run``, on the tree
-before the hit yield and the release change, the target took 699 s.
+The times are from two runs of ``nice taskset -c 6,7 make formal JOBS=2``,
+two tasks at a time on two cores, while a layout and a synthesis ran on the
+machine. The load average was 4 to 9 during the first run, in which two
+mutant builds also ran on two other cores, and 8 to 13 during the second, on
+8 cores. The whole target took 355 s and 426 s. Wall time counts from the
+start of the task's own sby run and includes about 15 s of model building.
+Process time is as sby reports it for the task alone.
+
+Every task has a time-out of 1,800 s in ``formal/amu.sby`` and must finish
+within half of it on two cores. The longest, ``snoop_held``, took 203 s. A
+time-out counts from the start of its sby run, which is why each task is a
+run of its own. In one sby run of all tasks, a task waiting for a free core
+uses up its time-out while it waits, and a loaded machine can then stop a
+task that would have passed.
 
 What the proofs leave out
 -------------------------
@@ -388,6 +408,10 @@ What the proofs leave out
   snoop. Up to four snoops contend in the unit, and the specification derives
   its bound from that case. The ``snoop_bound`` test measures those cases in
   simulation, and the bound assertion runs in every test.
+- A clean snoop answer held back by a younger SnpRespData. The snoop tasks
+  address one line and allow one unanswered Snoop per line, so two snoops are
+  never outstanding together at any depth. The ``snoop_answer_order`` test
+  aims at this case in simulation.
 - Every start other than the fixed one in the tasks that have it, such as a
   first request that misses with an error or is Retried.
 - Requests that are never answered and never block the table (a request

@@ -418,6 +418,10 @@ Link-up:
 - From the cycle after a link-up output is first seen high, we return our full
   credit count on each inbound channel of that side, one per cycle, and then
   one credit per freed entry.
+- The credit for the ingress entry of a request other than CREDIT_RETURN
+  that is valid on the port in cycle t is returned in cycle t+3 at the
+  earliest. The fabric can send on it in cycle t+4, so 8 request credits are
+  enough for one request per cycle.
 - We hold no credits on our outbound channels after reset. From the cycle
   after it sees link-up rise, each peer returns one credit per free receive
   entry, one per cycle, and then one per entry it frees. A peer never gives us
@@ -902,18 +906,19 @@ SnpResp if it is clean.
 
 Every monitor key on a released line is woken.
 
-Forward progress is seen at the port as follows. The unit has taken in, by
-cycle c, as many requests as the request credits it returned since link-up
-rose, up to and including cycle c, less the initial 8 and less the
-CREDIT_RETURN flits it received. These are the oldest requests in arrival
-order. Take the line ops to line L among the requests taken in by the cycle
-after the snoop arrived at the SNP port, that arrived 2 or more cycles before
-the snoop and had no response when it arrived. A request still waiting in the
-ingress queue is not counted, because it is looked up after the snoop and
-fetches the line again. If there are any, the
-oldest of them is performed before the snoop response, so its effect is in
-the snoop data and its old value is from this ownership. Whether a later
-request is performed before the release or after the refetch is free.
+Forward progress is seen at the port as follows. Let the Snoop to line L be
+valid on SNP in cycle s. Count the request credits returned from the cycle
+link-up rose up to and including cycle s+2, less the initial 8 and less the
+CREDIT_RETURN flits sent on a credit up to and including cycle s+1. The unit
+had taken in at least that many requests by cycle s, and these are the
+oldest requests in arrival order. A request not counted may still have been
+waiting in the ingress queue, where it is looked up after the snoop and
+fetches the line again. Take the line ops to L among the counted requests
+that arrived 2 or more cycles before the snoop and had no response when it
+arrived. If there are any, the oldest of them is performed before the snoop
+response, so its effect is in the snoop data and its old value is from this
+ownership. Whether a later request is performed before the release or after
+the refetch is free.
 
 The snoop bound is 25 cycles, from the cycle a Snoop is valid on SNP to the
 cycle its answer is valid on SRSP, while SRSP holds credits. Each cycle in
