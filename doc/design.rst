@@ -285,7 +285,7 @@ Line states
      - held, data in the line store, newer than memory
      - Evicting when picked
    * - Evicting
-     - WriteBack or Evict sent, data kept until WbAck
+     - WriteBack or Evict queued or sent, data kept until WbAck
      - Invalid on WbAck, or Fetching when its chain is not empty
 
 Beside the state each record has a pin (matched in I1 or I2), a closed flag
@@ -322,9 +322,9 @@ The evictor runs in three cycles:
   its tag read from the tag copy. A line with its use bit set is passed over
   once and the bit is cleared.
 - Check. The held candidate is checked again against the records of this
-  cycle, the ops in E1 to E5 and the request in I1. If it passes, the line
-  turns Evicting at the end of the cycle, the counts move and the request is
-  loaded into a register.
+  cycle, the ops in E1 to E5, the request or snoop in I1 and the slot pinned
+  by a snoop in classify. If it passes, the line turns Evicting at the end of
+  the cycle, the counts move and the request is loaded into a register.
 - Send. The register drives the eviction to the coherent requester.
 
 The register sits after the check, so every rule of the evictor is decided in
@@ -472,8 +472,9 @@ Coherent requester
   credit each), and GrantAck goes out on SRSP. The buffer is freed at the head op's E5 write.
 - Retry puts the slot in backoff for RETRY_BACKOFF cycles, then ReadUnique
   goes out again with the same id.
-- WriteBack and Evict take one of 40 writeback ids after a victim read.
-  WbAck frees the id and the line slot.
+- An eviction takes one of 40 writeback ids in the cycle it reaches the
+  coherent requester. A WriteBack goes out after its victim read, and an
+  Evict needs none. WbAck frees the id and the line slot.
 - A snoop looks up the CAM ahead of requests and closes its line. The release
   waits for every op issued up to the close, reads the line if dirty, answers
   and invalidates. A Filling line whose head op has not issued issues it with

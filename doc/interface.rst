@@ -900,7 +900,7 @@ SnpResp if it is clean.
      - The oldest waiting op issues first, at top priority, then the release.
    * - held, nothing waiting
      - Released at once.
-   * - being given back (WriteBack or Evict outstanding)
+   * - being given back (picked for a WriteBack or Evict, no WbAck yet)
      - SnpRespData at once for a WriteBack, SnpResp at once for an Evict. We
        fetch the line again only after the WbAck.
 
@@ -909,8 +909,8 @@ Every monitor key on a released line is woken.
 Forward progress is seen at the port as follows. Let the Snoop to line L be
 valid on SNP in cycle s. Count the request credits returned from the cycle
 link-up rose up to and including cycle s+2, less the initial 8 and less the
-CREDIT_RETURN flits sent on a credit up to and including cycle s+1. The unit
-had taken in at least that many requests by cycle s, and these are the
+CREDIT_RETURN flits sent on a credit up to and including cycle s+1. At least
+that many requests had left the ingress queue by cycle s, and these are the
 oldest requests in arrival order. A request not counted may still have been
 waiting in the ingress queue, where it is looked up after the snoop and
 fetches the line again. Take the line ops to L among the counted requests
@@ -918,7 +918,10 @@ that arrived 2 or more cycles before the snoop and had no response when it
 arrived. If there are any, the oldest of them is performed before the snoop
 response, so its effect is in the snoop data and its old value is from this
 ownership. Whether a later request is performed before the release or after
-the refetch is free.
+the refetch is free. None of this applies when the snoop finds L being given
+back, which the home sees as our WriteBack or Evict of L arriving after it
+sent the Snoop and before it grants L to us again. That snoop is answered at
+once, and the waiting requests fetch L again after the WbAck.
 
 The snoop bound is 25 cycles, from the cycle a Snoop is valid on SNP to the
 cycle its answer is valid on SRSP, while SRSP holds credits. Each cycle in
