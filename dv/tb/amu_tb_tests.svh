@@ -355,6 +355,7 @@ class amu_tb_tests;
   `include "amu_tb_tests_directed.svh"
   `include "amu_tb_tests_snoop_order.svh"
   `include "amu_tb_tests_snoop_drain.svh"
+  `include "amu_tb_tests_evict.svh"
   // TESTS
   task automatic run(string name);
     case (name)
@@ -413,6 +414,7 @@ class amu_tb_tests;
       "snoop_bound": test_snoop_bound();
       "hit_latency_fp_background": test_hit_latency_fp_background();
       "snoop_meets_eviction": test_snoop_meets_eviction();
+      "snoop_meets_eviction_placed": test_snoop_meets_eviction_placed();
       "reset_pending_snoop": test_reset_pending_snoop();
       "fadd_ops": test_fadd_ops();
       "fp_int_mix": test_fp_int_mix();
