@@ -532,7 +532,11 @@ with the yield of an op in P2 to a hit modelled.
        can delay an answer. The design notes (Snoop answer order) derive
        25 cycles for a dirty line and 22 for a clean one from that.
      - ``snoop_answer_order`` (default and small builds), which builds the
-       case on purpose with the home's tracker reuse at its least.
+       case on purpose with the home's tracker reuse at its least. In its
+       rounds with no op ahead of the clean snoop it fails when a younger
+       SnpRespData reaches SRSP first. With the rule and the assertion taken
+       out of a copy of the RTL this check fails on seeds 1 and 2, while the
+       worst answer grows only from 12 to 14 cycles, within the bound.
        Assertion ``SnoopDataBehindResp``, which fails in ``snoop_bound``
        when the rule is taken out of a copy of the RTL. The formal snoop
        tasks cannot reach the case (two snoops are never outstanding

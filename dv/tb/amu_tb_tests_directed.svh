@@ -405,6 +405,7 @@
     line_addr_t snooped[$];
     amu_op reads[$];
     bit [63:0] written_word[line_addr_t];
+    bit [LINE_W-1:0] written_line[line_addr_t];
 
     if (waiting >= cfg.evict_low_water) waiting = cfg.evict_low_water - 1;
     n = cfg.lines - cfg.evict_low_water + waiting;
@@ -435,11 +436,14 @@
       @(env.tick);
       if (env.cycle > limit) tb_fail($sformatf("snoops of %0d held lines not answered", snooped.size()));
     end
+    // expected data from the generator's copy, which the reference model built from every op sent
     foreach (snooped[i]) begin
       line_addr_t l = snooped[i];
       int unsigned w = int'(l - base) % WORDS_PER_LINE;
       amu_op op = mk(OP_OR, SIZE_8B, addr_of(l, 8 * w), 64'd0);
-      written_word[l] = env.home.snp_answer_data[l][64*w+:64];
+      bit [LINE_W-1:0] value = shadow_line(l);
+      written_line[l] = value;
+      written_word[l] = value[64*w+:64];
       reads.push_back(op);
       send(op);
     end
@@ -485,12 +489,15 @@
       case_cycles += wb_cycle - answer;
       if (env.home.snp_answer[l] != SRSP_SNP_RESP_DATA)
         tb_fail($sformatf("dirty line 0x%011h with its WriteBack waiting answered its snoop with SnpResp", l));
+      if (env.home.snp_answer_data[l] != written_line[l])
+        tb_fail($sformatf("SnpRespData of line 0x%011h in cycle %0d differs from the reference model (word %0d)",
+                          l, answer, env.model.first_diff(env.home.snp_answer_data[l], written_line[l])));
       if (answer >= wb_cycle)
         tb_fail($sformatf("line 0x%011h: snoop answered in cycle %0d, WriteBack in cycle %0d", l,
                           answer, wb_cycle));
-      if (env.mem.get(l) != env.home.snp_answer_data[l])
-        tb_fail($sformatf("home copy of line 0x%011h is not the SnpRespData of cycle %0d (word %0d)",
-                          l, answer, env.model.first_diff(env.mem.get(l), env.home.snp_answer_data[l])));
+      if (env.mem.get(l) != written_line[l])
+        tb_fail($sformatf("home copy of line 0x%011h after its stale WriteBack differs from the reference model (word %0d)",
+                          l, env.model.first_diff(env.mem.get(l), written_line[l])));
       if (!env.home.ru_cycle.exists(l) || env.home.ru_cycle[l] <= wb_cycle ||
           env.home.grant_cycle[l] <= env.home.ru_cycle[l])
         tb_fail($sformatf("line 0x%011h not fetched again after its stale WriteBack in cycle %0d", l,
@@ -499,7 +506,7 @@
         tb_fail($sformatf("%s answered in cycle %0d, the line was granted again in cycle %0d",
                           reads[i].describe(), reads[i].rsp_cycle, env.home.grant_cycle[l]));
       if (reads[i].rsp.status != ST_OK || reads[i].rsp.data != written_word[l])
-        tb_fail($sformatf("%s answered %s data 0x%016h, the snoop gave 0x%016h",
+        tb_fail($sformatf("%s answered %s data 0x%016h, the reference model gives 0x%016h",
                           reads[i].describe(), status_name(reads[i].rsp.status), reads[i].rsp.data,
                           written_word[l]));
       $display("INFO line 0x%011h: SnpRespData in cycle %0d, stale WriteBack in cycle %0d, ReadUnique in cycle %0d, Grant in cycle %0d, read answered in cycle %0d",

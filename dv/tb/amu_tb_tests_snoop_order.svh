@@ -83,10 +83,17 @@
   // than its SRSP credit waits, a SnpRespData went out while it waited, and a
   // younger dirty snoop had arrived by the cycle the clean answer would have
   // gone alone and was still unanswered then.
+  //
+  // With no op ahead every line of the round is idle, so each answer is
+  // ready in its classify cycle and the answers are ready in snoop order.
+  // A SnpRespData is not picked while an older SnpResp is ready (design
+  // notes, Snoop answer order), so no younger SnpRespData may reach SRSP
+  // ahead of the clean answer then. The round is contested when a younger
+  // dirty snoop was sent before the clean answer.
   task automatic order_round(int unsigned ahead, int unsigned behind, int unsigned gap,
                              int unsigned lead, output int unsigned clean_latency,
                              output int unsigned round_worst, output bit reached,
-                             output int unsigned overtaken);
+                             output int unsigned overtaken, output bit contested);
     line_addr_t order[$];
     bit dirty[$];
     line_addr_t block = fresh_block(ahead + behind + 1);
@@ -127,6 +134,7 @@
     clean_latency = clean_answer - clean_sent - env.home.snp_answer_waited[order[ahead]];
     alone = clean_sent + order_lone_clean[lead];
     overtaken = 0;
+    contested = 1'b0;
     foreach (order[i]) begin
       int unsigned sent;
       int unsigned answer;
@@ -138,6 +146,11 @@
       end else begin
         if (sent <= alone && answer > alone) younger_waiting = 1'b1;
         if (answer < clean_answer) overtaken++;
+        if (lead == 0 && sent < clean_answer) contested = 1'b1;
+        if (lead == 0 && answer < clean_answer)
+          tb_fail($sformatf(
+                  "SnpRespData of line 0x%011h (snoop in cycle %0d) in cycle %0d passed the SnpResp of idle line 0x%011h (snoop in cycle %0d) in cycle %0d",
+                  order[i], sent, answer, order[ahead], clean_sent, clean_answer));
       end
       if (answer >= alone && answer < clean_answer) data_between = 1'b1;
     end
@@ -153,6 +166,7 @@
   int unsigned order_reached;
   int unsigned order_overtaken;
   int unsigned order_overtaken_rounds;
+  int unsigned order_contested;  // rounds with no op ahead and a younger dirty snoop before the clean answer
   int unsigned order_worst;
   int unsigned order_clean_worst;
   string order_clean_worst_round = "none";
@@ -178,11 +192,13 @@
             int unsigned round_worst;
             int unsigned overtaken;
             bit reached;
+            bit contested;
             if (behind > 16) behind = 16;
             order_round(ahead, behind, gaps[g], leads[l], clean_latency, round_worst, reached,
-                        overtaken);
+                        overtaken, contested);
             order_rounds++;
             if (reached) order_reached++;
+            if (contested) order_contested++;
             if (overtaken != 0) order_overtaken_rounds++;
             order_overtaken += overtaken;
             if (round_worst > order_worst) order_worst = round_worst;
@@ -228,8 +244,8 @@
     $display("INFO home tracker reuse %0d cycles set, %0d the least seen", cfg.snoop_reuse,
              env.home.snoop_reuse_least);
     $display(
-        "INFO %0d rounds, case reached in %0d, younger SnpRespData before the clean answer in %0d (%0d answers)",
-        order_rounds, order_reached, order_overtaken_rounds, order_overtaken);
+        "INFO %0d rounds, case reached in %0d, younger SnpRespData before the clean answer in %0d (%0d answers), %0d rounds with no op ahead contested",
+        order_rounds, order_reached, order_overtaken_rounds, order_overtaken, order_contested);
     $display("INFO worst snoop to answer %0d cycles, worst clean answer %0d cycles (%s)",
              order_worst, order_clean_worst, order_clean_worst_round);
     tb_measure("snoop_order_worst_cycles", $sformatf("%0d", order_worst));
@@ -239,5 +255,11 @@
               "snoop answered after %0d cycles, bound %0d", env.home.snoop_worst, cfg.snoop_bound));
     if (order_reached == 0)
       tb_fail("no clean answer waited out a SnpRespData with a younger dirty snoop in the unit");
+    if (order_contested == 0)
+      tb_fail("no younger dirty snoop was sent before the answer of an idle clean line");
+
+    // A Snoop sent on a credit that an answer freed shows the home reusing trackers.
+    if (env.home.snoop_reuse_least == '1)
+      tb_fail("no Snoop was sent on a credit freed by an answer");
     finish();
   endtask
