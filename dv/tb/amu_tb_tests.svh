@@ -355,6 +355,7 @@ class amu_tb_tests;
   `include "amu_tb_tests_directed.svh"
   `include "amu_tb_tests_snoop_order.svh"
   `include "amu_tb_tests_snoop_drain.svh"
+  `include "amu_tb_tests_progress.svh"
   // TESTS
   task automatic run(string name);
     case (name)
@@ -454,6 +455,7 @@ class amu_tb_tests;
       "snoop_answer_order": test_snoop_answer_order();
       "snoop_during_drain": test_snoop_during_drain();
       "snoop_grantack_contention": test_snoop_grantack_contention();
+      "snoop_progress_boundary": test_snoop_progress_boundary();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
