@@ -100,6 +100,11 @@ typedef struct {
   amu_wb_kind_e kind;
 } amu_wb_log_t;
 
+typedef struct {
+  int unsigned     cycle;
+  bit [LINE_W-1:0] data;  // the memory's line after the write
+} amu_comp_write_t;
+
 // SNOOPS TO US
 typedef enum int {
   SNP_HELD,     // only while the line is held and acknowledged
@@ -232,6 +237,7 @@ class amu_home_model;
   int unsigned wback_held;  // cycles a ready WbAck waited for a snoop answer
   int unsigned comp_takes;
   int unsigned comp_retries;
+  amu_comp_write_t comp_writes[line_addr_t][$];
 
   // pins
   logic gnt_valid;
@@ -601,6 +607,7 @@ class amu_home_model;
           data = (data & ~comp_mask) | ({8{rand64()}} & comp_mask);
           mem.set(l, data);
           model.on_foreign_write(l, data, comp_mask);
+          comp_writes[l].push_back('{cycle, data});
           comp_state[l] = CR_WAIT;
           comp_until[l] = cycle + urange(cfg.comp_gap_min, cfg.comp_gap_max);
           tb_trace(cycle, $sformatf("competing requester gives back line 0x%011h", l));

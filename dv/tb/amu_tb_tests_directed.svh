@@ -390,20 +390,31 @@
   // snoop answer must have given its data in SnpRespData, and the home keeps
   // that data, drops the WriteBack as stale and grants the line again after
   // the WbAck.
+  //
+  // Between the snoop answer and the refetch the competing requester takes
+  // each line once and writes a new word 7, so the reads return its word
+  // only if the line was really fetched again. The lines are taken in random
+  // order and held 20 to 400 cycles. The reads of a line are sent while the
+  // competitor holds it and before it writes, because the model forbids ops
+  // to that word once a foreign write is in the line.
   localparam int unsigned WB_HOLD_CYCLES = 200;
+  localparam int unsigned COMP_WORD = WORDS_PER_LINE - 1;
 
   task automatic test_snoop_before_stale_writeback();
     int unsigned waiting = $urandom_range((cfg.wb_ids > 6) ? 6 : cfg.wb_ids - 1, 1);
     int unsigned n;
     int unsigned release_cycle;
     int unsigned stale_before;
+    int unsigned takes_before;
     int unsigned case_lines = 0;
     int unsigned case_cycles = 0;
     int unsigned released_at_once = 0;
+    int unsigned comp_before_wb = 0;
     int unsigned limit;
     line_addr_t base;
     line_addr_t snooped[$];
     amu_op reads[$];
+    amu_op comp_reads[$];
     bit [63:0] written_word[line_addr_t];
     bit [LINE_W-1:0] written_line[line_addr_t];
 
@@ -412,6 +423,8 @@
     env.home.rx_wb.entries = 0;
     start();
     need_snoop_credits();
+    cfg.comp_hold_min = 20;
+    cfg.comp_hold_max = 400;
 
     // dirty lines, the last few of them pushing the evictor
     base = fresh_block(n);
@@ -424,7 +437,7 @@
     if (env.home.writeback_count + env.home.evict_count != 0)
       tb_fail("a line was given back while the home held every WB credit");
 
-    // snoop every line the home sees held, then read each again
+    // snoop every line the home sees held
     stale_before = env.home.stale_count;
     foreach (env.home.line_state[l]) begin
       if (env.home.line_state[l] != HL_HELD) continue;
@@ -436,16 +449,53 @@
       @(env.tick);
       if (env.cycle > limit) tb_fail($sformatf("snoops of %0d held lines not answered", snooped.size()));
     end
-    // expected data from the generator's copy, which the reference model built from every op sent
+
+    // competitor takes each line, then its reads go out
+    // Expected data of the dirty word comes from the generator's copy, which
+    // the reference model built from every op sent.
+    takes_before = env.home.comp_takes;
+    snooped.shuffle();
     foreach (snooped[i]) begin
       line_addr_t l = snooped[i];
       int unsigned w = int'(l - base) % WORDS_PER_LINE;
-      amu_op op = mk(OP_OR, SIZE_8B, addr_of(l, 8 * w), 64'd0);
       bit [LINE_W-1:0] value = shadow_line(l);
+      amu_op op = mk(OP_OR, SIZE_8B, addr_of(l, 8 * w), 64'd0);
+      amu_op top = op;
+
+      // room in the request table, so the reads are not held up behind the competitor
+      limit = env.cycle + 5000;
+      while (env.drv.queue.size() != 0 || env.model.outstanding.size() + 2 > cfg.entries) begin
+        @(env.tick);
+        if (env.cycle > limit) tb_fail($sformatf("request table still full after 5000 cycles, %0d requests outstanding",
+                                                 env.model.outstanding.size()));
+      end
+      env.home.compete(l);
+      env.home.stop_competing(l);
+      limit = env.cycle + 4;
+      while (!env.home.comp_holds(l)) begin
+        @(env.tick);
+        if (env.cycle > limit)
+          tb_fail($sformatf("competing requester did not take line 0x%011h after its snoop answer in cycle %0d",
+                            l, env.home.snp_answer_cycle[l]));
+      end
+
       written_line[l] = value;
       written_word[l] = value[64*w+:64];
       reads.push_back(op);
       send(op);
+      if (w != COMP_WORD) begin
+        top = mk(OP_OR, SIZE_8B, addr_of(l, 8 * COMP_WORD), 64'd0);
+        send(top);
+      end
+      comp_reads.push_back(top);
+      limit = env.cycle + 1000;
+      while (!op.sent || !top.sent) begin
+        @(env.tick);
+        if (env.cycle > limit) tb_fail($sformatf("reads of line 0x%011h not sent after 1000 cycles", l));
+      end
+      if (env.home.comp_writes.exists(l))
+        tb_fail($sformatf("competing requester wrote line 0x%011h in cycle %0d, before its reads were sent", l,
+                          env.home.comp_writes[l][0].cycle));
     end
     wait_cycles(WB_HOLD_CYCLES);
     if (env.home.writeback_count + env.home.evict_count != 0)
@@ -463,7 +513,54 @@
       int unsigned answer = env.home.snp_answer_cycle[l];
       int unsigned wb_cycle = 0;
       int unsigned refetch = env.home.ru_cycle.exists(l) ? env.home.ru_cycle[l] : env.cycle;
+      int unsigned grant = env.home.grant_cycle.exists(l) ? env.home.grant_cycle[l] : 0;
+      int unsigned comp_cycle;
+      bit [LINE_W-1:0] comp_line;
+      bit [63:0] comp_word;
+      bit [LINE_W-1:0] outside;
       bit given_back = 1'b0;
+
+      // exactly one competing write, after the snoop answer and no later than the refetch Grant
+      // The home writes its memory before it picks a Grant, so a Grant in the
+      // cycle of the write already carries the new word.
+      if (!env.home.comp_writes.exists(l) || env.home.comp_writes[l].size() != 1)
+        tb_fail($sformatf("competing requester wrote line 0x%011h %0d times after its snoop, expected once", l,
+                          env.home.comp_writes.exists(l) ? env.home.comp_writes[l].size() : 0));
+      comp_cycle = env.home.comp_writes[l][0].cycle;
+      comp_line = env.home.comp_writes[l][0].data;
+      comp_word = comp_line[64*COMP_WORD+:64];
+      if (comp_cycle <= answer || grant < comp_cycle)
+        tb_fail($sformatf("line 0x%011h: competing write in cycle %0d, snoop answer in cycle %0d, last Grant in cycle %0d",
+                          l, comp_cycle, answer, grant));
+      if (comp_word == written_line[l][64*COMP_WORD+:64])
+        tb_fail($sformatf("competing requester left word %0d of line 0x%011h at 0x%016h, so a stale copy reads the same",
+                          COMP_WORD, l, comp_word));
+      outside = ~env.home.comp_mask;
+      if (((comp_line ^ written_line[l]) & outside) != 0)
+        tb_fail($sformatf("home copy of line 0x%011h under the competing write differs from the reference model (word %0d)",
+                          l, env.model.first_diff(comp_line & outside, written_line[l] & outside)));
+      if (env.mem.get(l) != comp_line)
+        tb_fail($sformatf("home copy of line 0x%011h at the end differs from the competing write (word %0d)",
+                          l, env.model.first_diff(env.mem.get(l), comp_line)));
+
+      // reads after the refetch, the dirty word from the snooped data and word 7 from the competitor
+      if (!reads[i].have_rsp || reads[i].rsp_cycle <= grant || !comp_reads[i].have_rsp ||
+          comp_reads[i].rsp_cycle <= grant)
+        tb_fail($sformatf("reads of line 0x%011h answered in cycles %0d and %0d, the line was granted again in cycle %0d",
+                          l, reads[i].rsp_cycle, comp_reads[i].rsp_cycle, grant));
+      if (comp_reads[i] != reads[i] &&
+          (reads[i].rsp.status != ST_OK || reads[i].rsp.data != written_word[l]))
+        tb_fail($sformatf("%s answered %s data 0x%016h, the reference model gives 0x%016h",
+                          reads[i].describe(), status_name(reads[i].rsp.status), reads[i].rsp.data,
+                          written_word[l]));
+      if (!comp_reads[i].resolved || comp_reads[i].exp_data != comp_word)
+        tb_fail($sformatf("reference model expects 0x%016h for %s, the competitor wrote 0x%016h",
+                          comp_reads[i].exp_data, comp_reads[i].describe(), comp_word));
+      if (comp_reads[i].rsp.status != ST_OK || comp_reads[i].rsp.data != comp_word)
+        tb_fail($sformatf("%s answered %s data 0x%016h, the competitor wrote 0x%016h and the snooped line had 0x%016h",
+                          comp_reads[i].describe(), status_name(comp_reads[i].rsp.status),
+                          comp_reads[i].rsp.data, comp_word, written_line[l][64*COMP_WORD+:64]));
+
       // give-backs of the ownership the snoop ended, up to its refetch
       if (env.home.wb_log.exists(l)) begin
         foreach (env.home.wb_log[l][k]) begin
@@ -487,6 +584,7 @@
       // snoop data first, then the stale WriteBack, the WbAck and the refetch
       case_lines++;
       case_cycles += wb_cycle - answer;
+      if (comp_cycle < wb_cycle) comp_before_wb++;
       if (env.home.snp_answer[l] != SRSP_SNP_RESP_DATA)
         tb_fail($sformatf("dirty line 0x%011h with its WriteBack waiting answered its snoop with SnpResp", l));
       if (env.home.snp_answer_data[l] != written_line[l])
@@ -495,30 +593,26 @@
       if (answer >= wb_cycle)
         tb_fail($sformatf("line 0x%011h: snoop answered in cycle %0d, WriteBack in cycle %0d", l,
                           answer, wb_cycle));
-      if (env.mem.get(l) != written_line[l])
-        tb_fail($sformatf("home copy of line 0x%011h after its stale WriteBack differs from the reference model (word %0d)",
-                          l, env.model.first_diff(env.mem.get(l), written_line[l])));
-      if (!env.home.ru_cycle.exists(l) || env.home.ru_cycle[l] <= wb_cycle ||
-          env.home.grant_cycle[l] <= env.home.ru_cycle[l])
+      if (!env.home.ru_cycle.exists(l) || env.home.ru_cycle[l] <= wb_cycle || grant <= env.home.ru_cycle[l])
         tb_fail($sformatf("line 0x%011h not fetched again after its stale WriteBack in cycle %0d", l,
                           wb_cycle));
-      if (!reads[i].have_rsp || reads[i].rsp_cycle <= env.home.grant_cycle[l])
-        tb_fail($sformatf("%s answered in cycle %0d, the line was granted again in cycle %0d",
-                          reads[i].describe(), reads[i].rsp_cycle, env.home.grant_cycle[l]));
-      if (reads[i].rsp.status != ST_OK || reads[i].rsp.data != written_word[l])
-        tb_fail($sformatf("%s answered %s data 0x%016h, the reference model gives 0x%016h",
-                          reads[i].describe(), status_name(reads[i].rsp.status), reads[i].rsp.data,
-                          written_word[l]));
-      $display("INFO line 0x%011h: SnpRespData in cycle %0d, stale WriteBack in cycle %0d, ReadUnique in cycle %0d, Grant in cycle %0d, read answered in cycle %0d",
-               l, answer, wb_cycle, env.home.ru_cycle[l], env.home.grant_cycle[l], reads[i].rsp_cycle);
+      $display("INFO line 0x%011h: SnpRespData in cycle %0d, competing write in cycle %0d, stale WriteBack in cycle %0d, ReadUnique in cycle %0d, Grant in cycle %0d, reads answered in cycles %0d and %0d",
+               l, answer, comp_cycle, wb_cycle, env.home.ru_cycle[l], grant, reads[i].rsp_cycle,
+               comp_reads[i].rsp_cycle);
     end
+    foreach (snooped[i]) env.model.end_foreign(snooped[i]);
 
     snoop_summary();
     $display("INFO %0d lines snooped, %0d with a WriteBack waiting behind the snoop answer for %0d cycles in all, %0d released at once",
              snooped.size(), case_lines, case_cycles, released_at_once);
+    $display("INFO competing requester took the lines %0d times, %0d of our ReadUniques Retried meanwhile, %0d of its writes came before the stale WriteBack",
+             env.home.comp_takes - takes_before, env.home.comp_retries, comp_before_wb);
     if (case_lines == 0) tb_fail("no snoop reached a line whose WriteBack was waiting");
     if (env.home.stale_count - stale_before != case_lines)
       tb_fail($sformatf("%0d WriteBacks followed their snoop answer, %0d were dropped as stale", case_lines,
                         env.home.stale_count - stale_before));
+    if (env.home.comp_takes - takes_before != snooped.size())
+      tb_fail($sformatf("competing requester took the lines %0d times, %0d lines were snooped",
+                        env.home.comp_takes - takes_before, snooped.size()));
     finish();
   endtask
