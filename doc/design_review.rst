@@ -172,7 +172,10 @@ with the yield of an op in P2 to a hit modelled.
        cycle it is picked, so a later snoop follows the Evicting case. The
        pipeline model includes the evictor.
      - Pipeline model, and the assertion ``EvictNotClosed``. A directed
-       test of a snoop meeting an eviction pick: ``snoop_meets_eviction``.
+       test of a snoop meeting an eviction pick: ``snoop_meets_eviction``
+       (small build), and ``snoop_meets_eviction_placed``, which places snoops
+       on the default build in the 13 cycles after the miss that starts the
+       eviction and from 3 cycles before the give-back to 3 after it.
    * - DR16
      - Grant for D arrives while snooped lines hold the top issue priority,
        so D's fill waits in its buffer. The home gets GrantAck and snoops D.
@@ -681,9 +684,14 @@ with the yield of an op in P2 to a hit modelled.
        the requests popped by the snoop's cycle. The reference model
        follows it.
      - ``snoop_forward_progress`` (default and small builds) and every
-       snoop test, through the reference model. No test pins the exact
-       boundary: with the model's count moved one cycle late every test of
-       the list still passed.
+       snoop test, through the reference model. ``snoop_progress_boundary``
+       (default and small builds) sweeps the snoop over the credit of the
+       first op to the line and fails unless the model carried an op into
+       the answer exactly when the test's own count from the ports says one
+       is owed. On a copy of the model with its count a cycle early or late
+       that cross-check fails. The model's release check alone catches only
+       one of those four shifts, because the unit returns no request credit
+       three cycles after a snoop.
    * - RB1
      - Found in review of the DR38 fix before the RTL. If victim reads could
        take free read cycles ahead of a snoop read that had not yet waited 4
