@@ -2,22 +2,27 @@
   // Groups of snoops of idle held lines meet the victim reads of a drain or of
   // a heavy eviction stream, or a run of Grants whose GrantAcks share SRSP with
   // the snoop answers. Neither a victim read nor a queued GrantAck shows at the
-  // ports, so a WriteBack or Evict on WB stands for the victim read before it,
-  // and a Grant taken on GNT whose GrantAck has not yet been on SRSP stands for
-  // a queued GrantAck.
+  // ports, so a WriteBack on WB stands for the victim read before it, and a
+  // Grant taken on GNT whose GrantAck has not yet been on SRSP stands for a
+  // queued GrantAck. An Evict reads no line and is not counted.
 
   typedef enum int {
-    WATCH_GIVE_BACK,
     WATCH_GRANT_ACK,
     WATCH_ACK_OWED
   } amu_watch_e;
+
+  typedef enum int {
+    PICK_MIXED,
+    PICK_DIRTY,
+    PICK_CLEAN_FIRST
+  } amu_pick_e;
 
   localparam int CONTEND_DRAIN = 0;
   localparam int CONTEND_EVICTION = 1;
   localparam int CONTEND_GRANTS = 2;
 
-  localparam int CASE_DIRTY_GROUP = 0;  // youngest of three or four dirty snoops, give-backs running
-  localparam int CASE_CLEAN = 1;  // a clean line, give-backs running
+  localparam int CASE_DIRTY_GROUP = 0;  // youngest of three or four dirty snoops, victim reads running
+  localparam int CASE_CLEAN = 1;  // a clean line, victim reads running
   localparam int CASE_GRANT_ACK = 2;  // an answer with GrantAcks queued and leaving
 
   string contend_phase_name[3] = '{"drain", "eviction stream", "Grant run"};
@@ -29,9 +34,10 @@
   };
 
   // port events by cycle
-  bit give_back_at[int unsigned];
+  line_addr_t write_back_at[int unsigned];  // line of the WriteBack valid on WB
   bit grant_ack_at[int unsigned];
   bit ack_owed_at[int unsigned];
+  int unsigned regrant_log[line_addr_t][$];  // Grants of lines a group snooped
   bit watch_running;
 
   // lines a phase took and may snoop
@@ -43,6 +49,7 @@
   bit [LINE_W-1:0] lead_before[line_addr_t];
   int unsigned lead_exact;
   int unsigned lead_either;
+  int unsigned found_giving_back;  // answers to snoops that found the line being given back
 
   // results per phase and case
   int unsigned contend_reached[3][3];
@@ -50,7 +57,7 @@
   int unsigned contend_answers[3];
   int unsigned contend_worst[3];
   int unsigned contend_dropped[3];
-  int unsigned contend_most_give_backs[3];
+  int unsigned contend_most_victim_reads[3];
   int unsigned contend_most_grant_acks[3];
 
   // PORT WATCH
@@ -59,10 +66,15 @@
       int unsigned c;
       @(env.tick);
       c = env.cycle - 1;
-      if (env.o_home_wb_valid === 1'b1) give_back_at[c] = 1'b1;
+      if (env.o_home_wb_valid === 1'b1 && env.o_home_wb_flit.kind == WB_WRITEBACK)
+        write_back_at[c] = env.o_home_wb_flit.line_addr;
       if (env.o_home_srsp_valid === 1'b1 && env.o_home_srsp_flit.kind == SRSP_GRANT_ACK)
         grant_ack_at[c] = 1'b1;
       if (env.home.ack_wait.size() != 0) ack_owed_at[c] = 1'b1;
+      if (env.i_home_gnt_valid === 1'b1 && !env.i_home_gnt_flit.error) begin
+        line_addr_t line = env.home.fetch_line[env.i_home_gnt_flit.id];
+        if (contend_snooped.exists(line)) regrant_log[line].push_back(c);
+      end
     end
   endtask
 
@@ -78,7 +90,6 @@
     int unsigned n = 0;
     for (int unsigned c = from; c <= to; c++) begin
       case (what)
-        WATCH_GIVE_BACK: if (give_back_at.exists(c)) n++;
         WATCH_GRANT_ACK: if (grant_ack_at.exists(c)) n++;
         default: if (ack_owed_at.exists(c)) n++;
       endcase
@@ -86,12 +97,52 @@
     return n;
   endfunction
 
+  // A WriteBack valid in cycle w had its victim read in cycle w-1 or before.
+  // The snoop is in the unit from the cycle after the Snoop to the cycle of
+  // its answer, so only a WriteBack from two cycles after the Snoop to the
+  // cycle after the answer can have had its read while the snoop was there.
+  // A WriteBack in the cycle after the Snoop read its line before the snoop
+  // arrived. The line's own give-back is not counted.
+  function int unsigned victim_reads(line_addr_t line, int unsigned sent, int unsigned answer);
+    int unsigned n = 0;
+    for (int unsigned c = sent + 2; c <= answer + 1; c++)
+    if (write_back_at.exists(c) && write_back_at[c] != line) n++;
+    return n;
+  endfunction
+
+  // GIVE-BACK EXCEPTION
+  // The home sees that the snoop found the line being given back when our
+  // WriteBack or Evict of it arrives from the cycle of the Snoop on, before
+  // the line is granted to us again. A give-back valid in the cycle of the
+  // Snoop counts, because its line was picked before the Snoop could be
+  // looked up.
+  function bit found_being_given_back(line_addr_t line, int unsigned sent,
+                                      output amu_wb_kind_e kind);
+    int unsigned regrant = 32'hFFFF_FFFF;
+    kind = WB_WRITEBACK;
+    if (regrant_log.exists(line))
+      foreach (regrant_log[line][i])
+        if (regrant_log[line][i] > sent) begin
+          regrant = regrant_log[line][i];
+          break;
+        end
+    if (!env.home.wb_log.exists(line)) return 1'b0;
+    foreach (env.home.wb_log[line][i]) begin
+      int unsigned w = env.home.wb_log[line][i].cycle;
+      if (w >= sent && w < regrant) begin
+        kind = env.home.wb_log[line][i].kind;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // CANDIDATE LINES
-  task automatic take_candidates(int unsigned n, int unsigned clean_percent);
+  task automatic take_candidates(int unsigned n, int unsigned clean_percent, int clean_at = -1);
     line_addr_t block = fresh_block(n);
     for (int unsigned i = 0; i < n; i++) begin
       amu_op op;
-      bit dirty = !chance(clean_percent);
+      bit dirty = (i == clean_at) ? 1'b0 : !chance(clean_percent);
       wait_queue_below(8);
       if (dirty) op = mk(OP_XOR, SIZE_8B, addr_of(block + i, 8 * $urandom_range(7)), rand64());
       else op = clean_op(block + i);
@@ -117,11 +168,15 @@
   endfunction
 
   // Three or four dirty lines, and at random one of them swapped for a clean
-  // line at a random place in the group.
-  function void pick_group(ref line_addr_t lines[$], ref bit dirty[$]);
+  // line at a random place in the group. PICK_DIRTY takes four dirty lines,
+  // and PICK_CLEAN_FIRST a clean line snooped ahead of three dirty ones, so
+  // that it is answered while the victim reads still run. Either takes fewer
+  // if fewer are idle.
+  function void pick_group(ref line_addr_t lines[$], ref bit dirty[$],
+                           input amu_pick_e pick = PICK_MIXED);
     int dirty_idx[$];
     int clean_idx[$];
-    int unsigned size = chance(50) ? 4 : 3;
+    int unsigned size = (pick != PICK_MIXED || chance(50)) ? 4 : 3;
     bit with_clean;
     lines.delete();
     dirty.delete();
@@ -130,7 +185,7 @@
       if (cand_dirty[i]) dirty_idx.push_back(i);
       else clean_idx.push_back(i);
     end
-    with_clean = clean_idx.size() != 0 && chance(50);
+    with_clean = clean_idx.size() != 0 && (pick == PICK_CLEAN_FIRST || (pick == PICK_MIXED && chance(50)));
     while (lines.size() < size - with_clean && dirty_idx.size() != 0) begin
       int k = $urandom_range(dirty_idx.size() - 1);
       lines.push_back(cand_line[dirty_idx[k]]);
@@ -139,11 +194,36 @@
     end
     if (with_clean) begin
       int k = $urandom_range(clean_idx.size() - 1);
-      int at = $urandom_range(lines.size());
+      int at = (pick == PICK_CLEAN_FIRST) ? 0 : $urandom_range(lines.size());
       lines.insert(at, cand_line[clean_idx[k]]);
       dirty.insert(at, 1'b0);
     end
   endfunction
+
+  // Fresh lines, each written once except a clean one at `clean_at`, so they
+  // are the newest lines the unit holds and the least likely victims. Lines
+  // already given back by the time their ops are answered are left out.
+  task automatic take_fresh_group(int unsigned n, int clean_at, ref line_addr_t lines[$],
+                                  ref bit dirty[$]);
+    line_addr_t block = fresh_block(n);
+    amu_op ops[$];
+    lines.delete();
+    dirty.delete();
+    // Sent at once, since a stream that tops up the queue every cycle would hold them back.
+    for (int unsigned i = 0; i < n; i++) begin
+      amu_op op;
+      if (i == clean_at) op = clean_op(block + i);
+      else op = mk(OP_XOR, SIZE_8B, addr_of(block + i, 8 * $urandom_range(7)), rand64());
+      send(op);
+      ops.push_back(op);
+    end
+    foreach (ops[i]) wait_response(ops[i]);
+    for (int unsigned i = 0; i < n; i++) begin
+      if (env.home.state_of(block + i) != HL_HELD || !env.home.acked(block + i)) continue;
+      lines.push_back(block + i);
+      dirty.push_back(i != clean_at);
+    end
+  endtask
 
   // ANSWER CHECKS
   function bit planned(line_addr_t line);
@@ -159,21 +239,40 @@
   // Kind, data against the reference model, and time against the bound. An
   // op answered before the snoop, or one that arrived 2 or more cycles ahead
   // of it and is counted from the credits up to two cycles after it, is in the
-  // answer. Any other may be performed after the refetch instead.
-  function int unsigned check_contended(line_addr_t line, bit dirty, int phase);
+  // answer. Any other may be performed after the refetch instead, and so may
+  // every op when the snoop found the line being given back. Such an answer
+  // repeats the give-back, so its kind follows the WriteBack or Evict.
+  function int unsigned check_contended(line_addr_t line, bit dirty, int phase,
+                                        output bit given_back);
     int unsigned sent = env.home.snp_sent_cycle[line];
     int unsigned waited = env.home.snp_answer_waited[line];
     int unsigned latency = env.home.snp_answer_cycle[line] - sent - waited;
     bit data = env.home.snp_answer[line] == SRSP_SNP_RESP_DATA;
     bit with_lead = lead_op.exists(line);
-    bit either = with_lead && !(lead_op[line].have_rsp && lead_op[line].rsp_cycle < sent) &&
-        (lead_op[line].arrival + 2 > sent || lead_op[line].link_index >= env.model.requests_counted(sent));
+    bit either;
     bit match_now;
     bit match_before = 1'b0;
+    amu_wb_kind_e give_back_kind;
+    given_back = found_being_given_back(line, sent, give_back_kind);
+    either = with_lead && !(lead_op[line].have_rsp && lead_op[line].rsp_cycle < sent) &&
+        (given_back || lead_op[line].arrival + 2 > sent ||
+         lead_op[line].link_index >= env.model.requests_counted(sent));
     if (env.home.snp_sent_state[line] != HL_HELD)
       tb_fail($sformatf("line 0x%011h was not held when its snoop was sent", line));
     if (with_lead && !lead_op[line].sent)
       tb_fail($sformatf("op ahead of the snoop of line 0x%011h never sent", line));
+    if (given_back) begin
+      found_giving_back++;
+      if (data != (give_back_kind == WB_WRITEBACK))
+        tb_fail($sformatf(
+                "%s: snoop of line 0x%011h in cycle %0d found it being given back with %s and was answered %s",
+                contend_phase_name[phase],
+                line,
+                sent,
+                give_back_kind == WB_WRITEBACK ? "WriteBack" : "Evict",
+                srsp_name(env.home.snp_answer[line])
+                ));
+    end
     match_now = (data == (dirty || with_lead)) && (!data || env.home.snp_answer_data[line] == shadow_line(line));
     if (either)
       match_before = (data == dirty) && (!data || env.home.snp_answer_data[line] == lead_before[line]);
@@ -226,6 +325,7 @@
                              int unsigned lead_percent = 0);
     int unsigned start = env.cycle;
     int youngest_dirty = -1;
+    bit gave_back[$];
     foreach (lines[i]) begin
       if (chance(lead_percent) && at >= env.cycle + 10) begin
         lead_before[lines[i]] = shadow_line(lines[i]);
@@ -248,54 +348,59 @@
     end
 
     foreach (lines[i]) begin
+      amu_wb_kind_e kind;
+      gave_back.push_back(1'b0);
       if (!answered_since(lines[i], at)) begin
         if (lead_op.exists(lines[i])) lead_op.delete(lines[i]);
         contend_dropped[phase]++;
         continue;
       end
+      gave_back[i] = found_being_given_back(lines[i], env.home.snp_sent_cycle[lines[i]], kind);
       if (dirty[i] && (youngest_dirty < 0 ||
                        env.home.snp_sent_cycle[lines[i]] > env.home.snp_sent_cycle[lines[youngest_dirty]]))
         youngest_dirty = i;
     end
 
+    // the port watch has seen the cycle after the last answer
+    wait_cycles(2);
     foreach (lines[i]) if (lead_op.exists(lines[i])) wait_response(lead_op[lines[i]]);
     foreach (lines[i]) begin
       int unsigned sent;
       int unsigned answer;
       int unsigned latency;
-      int unsigned give_backs;
+      int unsigned victims;
       int unsigned grant_acks;
       int unsigned dirty_overlap = 0;
+      bit given_back;
       if (!answered_since(lines[i], at)) continue;
       sent = env.home.snp_sent_cycle[lines[i]];
       answer = env.home.snp_answer_cycle[lines[i]];
-      latency = check_contended(lines[i], dirty[i], phase);
+      latency = check_contended(lines[i], dirty[i], phase, given_back);
       contend_answers[phase]++;
       if (latency > contend_worst[phase]) contend_worst[phase] = latency;
 
-      // A WriteBack or Evict in the cycle after the answer had its victim read in the span.
-      give_backs = watched(WATCH_GIVE_BACK, sent + 1, answer + 1);
+      victims = given_back ? 0 : victim_reads(lines[i], sent, answer);
       grant_acks = watched(WATCH_GRANT_ACK, sent, answer);
-      if (give_backs > contend_most_give_backs[phase]) contend_most_give_backs[phase] = give_backs;
+      if (victims > contend_most_victim_reads[phase]) contend_most_victim_reads[phase] = victims;
       if (grant_acks > contend_most_grant_acks[phase]) contend_most_grant_acks[phase] = grant_acks;
       foreach (lines[j]) begin
-        if (!dirty[j] || !answered_since(lines[j], at)) continue;
+        if (!dirty[j] || gave_back[j] || !answered_since(lines[j], at)) continue;
         if (env.home.snp_sent_cycle[lines[j]] <= answer && env.home.snp_answer_cycle[lines[j]] >= sent)
           dirty_overlap++;
       end
-      if (i == youngest_dirty && dirty_overlap >= 3 && give_backs != 0)
+      if (i == youngest_dirty && dirty_overlap >= 3 && victims != 0)
         note_case(phase, CASE_DIRTY_GROUP, latency);
-      if (!dirty[i] && give_backs != 0) note_case(phase, CASE_CLEAN, latency);
+      if (!dirty[i] && victims != 0) note_case(phase, CASE_CLEAN, latency);
       if (grant_acks != 0 && answer > sent && watched(WATCH_ACK_OWED, sent, answer - 1) != 0)
         note_case(phase, CASE_GRANT_ACK, latency);
       tb_trace(env.cycle, $sformatf(
-               "%s snoop of line 0x%011h: sent %0d, answered %0d, %0d cycles, %0d give-backs and %0d GrantAcks in the span, %0d dirty snoops overlap",
+               "%s snoop of line 0x%011h: sent %0d, answered %0d, %0d cycles, %0d victim reads and %0d GrantAcks in the span, %0d dirty snoops overlap",
                dirty[i] ? "dirty" : "clean",
                lines[i],
                sent,
                answer,
                latency,
-               give_backs,
+               victims,
                grant_acks,
                dirty_overlap
                ));
@@ -304,9 +409,9 @@
 
   function void contend_report(int phase);
     $display(
-        "INFO %s: %0d snoop answers checked, %0d plans dropped, worst %0d cycles, at most %0d give-backs and %0d GrantAcks in one span",
+        "INFO %s: %0d snoop answers checked, %0d plans dropped, worst %0d cycles, at most %0d victim reads and %0d GrantAcks in one span",
         contend_phase_name[phase], contend_answers[phase], contend_dropped[phase],
-        contend_worst[phase], contend_most_give_backs[phase], contend_most_grant_acks[phase]);
+        contend_worst[phase], contend_most_victim_reads[phase], contend_most_grant_acks[phase]);
     for (int k = 0; k < 3; k++)
     if (contend_reached[phase][k] != 0)
       $display("INFO %s: %s reached %0d times, worst %0d cycles, bound %0d",
@@ -326,7 +431,9 @@
   // The unit holds every line it can keep without the evictor running, most
   // of them dirty. A few more lines are being fetched with chains of ops, so
   // op reads join the victim reads once their Grants arrive. Snoop groups
-  // then follow each other through the drain.
+  // then follow each other through the drain. The first of them after the
+  // drain write is four dirty lines, snooped as the first victim reads start,
+  // and the second starts with a clean line.
   task automatic drain_contention_round();
     int unsigned busy = (cfg.lines >= 64) ? 8 : 2;
     int unsigned per_busy = (cfg.entries - 8) / busy;
@@ -341,12 +448,12 @@
     clear_candidates();
     cfg.grant_latency_min = 8;
     cfg.grant_latency_max = 30;
-    take_candidates(held, 20);
+    take_candidates(held, knob("DRAIN_CLEAN_PERCENT", (cfg.lines >= 64) ? 5 : 30));
     wait_quiet();
     foreach (cand_line[i]) wait_held(cand_line[i]);
 
     cfg.wback_latency_min = 2;
-    cfg.wback_latency_max = urange(4, 30);
+    cfg.wback_latency_max = urange(4, (cfg.wb_ids >= 16) ? 30 : 8);
     busy_block = fresh_block(busy);
     for (int unsigned b = 0; b < busy; b++) env.home.line_latency[busy_block+b] = urange(5, 150);
     for (int unsigned k = 0; k < per_busy; k++)
@@ -361,12 +468,16 @@
         drain_wait_done($sformatf("%0d held lines under snoop groups", held), done_cycle);
       end
       begin
+        int unsigned group = 0;
         if (chance(50)) begin
           pick_group(lines, dirty);
           if (lines.size() >= 2) snoop_group(lines, dirty, CONTEND_DRAIN, env.cycle + 10, 60);
-        end else wait_cycles($urandom_range(held / 4));
+        end
+        while (!env.model.draining) @(env.tick);
+        wait_cycles($urandom_range(4));
         forever begin
-          pick_group(lines, dirty);
+          pick_group(lines, dirty, (group == 0) ? PICK_DIRTY : (group == 1) ? PICK_CLEAN_FIRST : PICK_MIXED);
+          group++;
           if (lines.size() < 2) break;
           snoop_group(lines, dirty, CONTEND_DRAIN, env.cycle);
           wait_cycles($urandom_range(10));
@@ -382,6 +493,10 @@
   // Writes and failing CAS ops to lines never used before, so every fetch
   // needs an eviction, and hits on three hot lines that keep E1 reading.
   // Snoop groups take idle held lines meanwhile, some with an op sent ahead.
+  // Every other group is four lines just taken, snooped in consecutive
+  // cycles while the stream keeps the victim reads going. Half of these
+  // groups are four dirty lines, so the youngest dirty answer waits behind
+  // three others, and the rest have one clean line at a random place.
   task automatic eviction_contention(int unsigned ops);
     line_addr_t hot = fresh_block(3);
     line_addr_t lines[$];
@@ -403,10 +518,15 @@
         end
         stream_done = 1'b1;
       end
-      while (!stream_done) begin
+      for (int unsigned group = 0; !stream_done; group++) begin
         wait_cycles($urandom_range(20, 2));
-        pick_group(lines, dirty);
-        if (lines.size() >= 2) snoop_group(lines, dirty, CONTEND_EVICTION, env.cycle + 10, 30);
+        if (group % 2 == 0) begin
+          take_fresh_group(4, (group % 4 == 0) ? -1 : $urandom_range(3), lines, dirty);
+          if (lines.size() >= 3) snoop_group(lines, dirty, CONTEND_EVICTION, env.cycle + 1);
+        end else begin
+          pick_group(lines, dirty);
+          if (lines.size() >= 2) snoop_group(lines, dirty, CONTEND_EVICTION, env.cycle + 10, 30);
+        end
       end
     join
     wait_quiet();
@@ -423,8 +543,8 @@
     eviction_contention(knob("EVICTION_OPS", cfg.lines >= 64 ? 2000 : 1200));
     contend_report(CONTEND_DRAIN);
     contend_report(CONTEND_EVICTION);
-    $display("INFO %0d answers checked with an op 2 or more cycles ahead of the snoop, %0d with one closer",
-             lead_exact, lead_either);
+    $display("INFO %0d answers checked with an op 2 or more cycles ahead of the snoop, %0d with one closer, %0d found their line being given back",
+             lead_exact, lead_either, found_giving_back);
     snoop_summary();
     contend_require(CONTEND_DRAIN, CASE_DIRTY_GROUP);
     contend_require(CONTEND_DRAIN, CASE_CLEAN);
@@ -437,25 +557,31 @@
   endtask
 
   // GRANT RUN
-  // As many fetches as there are fill buffers (or fetch slots, if fewer) get
-  // their Grants in consecutive cycles, and a snoop group of idle held lines
-  // is planned around the first Grant. SRSP entries at the home are held one
-  // cycle in even rounds and longer in odd ones. With `scarce` the home has
-  // two SRSP entries, so GrantAcks and answers also queue for credits.
+  // As many fetches as there are fill buffers (or fetch slots, if fewer) have
+  // their Grants held at the home until every ReadUnique is in, so the Grants
+  // then arrive in consecutive cycles, and a snoop group of idle held lines,
+  // at least one of them clean, is planned around the first Grant. SRSP
+  // entries at the home are held one cycle in even rounds and longer in odd
+  // ones. With `scarce` the home has two SRSP entries, so GrantAcks and
+  // answers also queue for credits.
+  localparam int unsigned GRANT_PARKED = 100_000;  // Grant latency until the run is released
+
   task automatic grant_ack_round(int unsigned round, bit scarce);
     int unsigned fetches = (cfg.gnt_credits < cfg.fetch_slots) ? cfg.gnt_credits : cfg.fetch_slots;
-    int unsigned latency = urange(20, 50);
+    int unsigned group = chance(50) ? 4 : 3;
     int unsigned hold = (round[0] || scarce) ? urange(2, 8) : 1;
     line_addr_t fetch_block = fresh_block(fetches);
     line_addr_t lines[$];
     bit dirty[$];
     int unsigned ru;
+    int unsigned last_ru = 0;
+    int unsigned grant_start;
     int unsigned at;
 
     clear_candidates();
     cfg.grant_latency_min = 8;
     cfg.grant_latency_max = 20;
-    take_candidates(chance(50) ? 4 : 3, 25);
+    take_candidates(group, 25, $urandom_range(group - 1));
     wait_quiet();
     foreach (cand_line[i]) wait_held(cand_line[i]);
     wait_cycles(4);
@@ -467,11 +593,23 @@
     env.home.rx_srsp.hold_min = hold;
     env.home.rx_srsp.hold_max = hold;
     for (int unsigned f = 0; f < fetches; f++) begin
-      env.home.line_latency[fetch_block+f] = latency;
+      env.home.line_latency[fetch_block+f] = GRANT_PARKED;
       for (int k = $urandom_range(2); k >= 0; k--) send(random_op(fetch_block + f, 60));
     end
-    wait_ru(fetch_block, ru);
-    at = ru + latency + $urandom_range(14);
+
+    // The Grants wait at the home until every ReadUnique is in, then all become ready at once.
+    for (int unsigned f = 0; f < fetches; f++) begin
+      wait_ru(fetch_block + f, ru);
+      if (ru > last_ru) last_ru = ru;
+    end
+    grant_start = last_ru + urange(8, 20);
+    if (grant_start <= env.cycle) grant_start = env.cycle + 1;
+    foreach (env.home.gnt_q[i])
+    if (env.home.gnt_q[i].line - fetch_block < fetches) env.home.gnt_q[i].ready = grant_start;
+    env.home.gnt_q.sort() with (item.ready);
+    for (int unsigned f = 0; f < fetches; f++) env.home.line_latency.delete(fetch_block + f);
+
+    at = grant_start + $urandom_range(14);
     at = (at > 6) ? at - 6 : 0;
     if (at < env.cycle) at = env.cycle;
     snoop_group(lines, dirty, CONTEND_GRANTS, at, 40);
@@ -499,8 +637,8 @@
     need_snoop_credits();
     for (int unsigned r = 0; r < rounds; r++) grant_ack_round(r, 1'b1);
     contend_report(CONTEND_GRANTS);
-    $display("INFO %0d answers checked with an op 2 or more cycles ahead of the snoop, %0d with one closer",
-             lead_exact, lead_either);
+    $display("INFO %0d answers checked with an op 2 or more cycles ahead of the snoop, %0d with one closer, %0d found their line being given back",
+             lead_exact, lead_either, found_giving_back);
     snoop_summary();
     contend_require(CONTEND_GRANTS, CASE_GRANT_ACK);
     if (env.home.snoop_worst > cfg.snoop_bound)
