@@ -24,8 +24,8 @@ a build that contains it.
 Rows that name the protocol or pipeline model rely on ``make model``. In its
 last run neither model found an error, and both finished inside the
 five-minute limit of the target, the protocol model with 2,850,176 states in
-59 s to 71 s and the pipeline model with 323,990 states in 150 s to 182 s,
-with the yield of an op in P2 to a hit modelled.
+68 s and the pipeline model with 324,170 states in 237 s, with the yield of
+an op in P2 to a hit and the eviction request register modelled.
 
 .. list-table::
    :header-rows: 1
