@@ -246,7 +246,10 @@ missing report or a line it does not understand. Cells after layout include buff
 leave out tap and filler cells.
 
 Figures from `make pnr` (run as `make pnr-unit UNIT=name` for each unit, one at a time, then
-`make pnr-report`), every unit laid out from the current RTL with the current config and SDC.
+`make pnr-report`), every unit laid out from the current RTL with the current config and SDC. A second
+`make pnr` of the same RTL, config and SDC gave the same figures for the first six units, apart from
+peak memory. Its run of `coh_req` was still routing when this table was written, so that row is from
+the first run only.
 
 | unit | cells after synthesis | cells + macros after layout | nets routed | DRC | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | area (um2) | utilization (%) | peak memory (GB) | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
