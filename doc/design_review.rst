@@ -714,3 +714,121 @@ an op in P2 to a hit and the eviction request register modelled.
        snoop read is in flight. The design notes now say so.
      - ``snoop_during_drain`` (a clean line snooped while WriteBacks go
        out) and ``snoop_grantack_contention``, default and small builds.
+
+Home node
+---------
+
+HR1 to HR5 come from the review of the home node architecture, each with the
+case that broke it. HD1 to HD3 are places where the home node interface
+specification departs from that architecture or completes it, and their fix
+column gives the decision and its reason. The tests named here are built
+with the home node's testbench on the default build. A test marked not
+written yet does not exist, and its rule is already in the home node
+interface specification. Rows that name a model rely on the home node's
+protocol or pipeline model under ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 7 29 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - HR1
+     - L is Unique at B and A sends ReadShared. The filter is written at A's
+       lookup, before B answers. If it records Shared A and B while A is
+       granted Unique and B answers Invalid, A writes unseen and a later
+       ReadShared reads stale memory. If it records Unique A while B keeps
+       Shared, a later ReadUnique never snoops B. ReadOnce of an owned line
+       fails the same way.
+     - high
+     - The update never depends on an answer. ReadShared on owner B records
+       Shared A and B and grants Shared, and ReadOnce on owner B records
+       Shared B. SnpRespData from a node is judged by the state the lookup
+       found.
+     - ``hn_owner_snoop_states``. ``make model`` (protocol model).
+   * - HR2
+     - Two ReadUniques to L in consecutive cycles both miss the CAM in H1,
+       because the first is still being allocated in H2, and L gets two
+       owners. A request whose CAM hit ends in the same cycle chains behind
+       a tracker that is gone, and L hangs. A WriteBack of V in H1 while S4
+       picks V as victim becomes active beside the BI tracker and is
+       dropped as stale.
+     - high
+     - H1 also compares its line with the line in H2 and with the victim S4
+       moves in that cycle. A request that chains on a tracker ending in the
+       same cycle becomes the active tracker itself. The victim check covers
+       the lines in H1 and H2.
+     - ``hn_same_line_back_to_back``, ``hn_chain_on_ending_tracker``,
+       ``hn_writeback_meets_victim``. ``make model`` (pipeline model).
+   * - HR3
+     - T1 queues an update of set s at S4. T2, for another line of set s,
+       reads the bank a cycle later. The update is written to the RAM while
+       T2 is in S2, so T2 finds it neither in the write queue nor in its RAM
+       data, and T2's whole-set write puts the old set back. T1's line
+       leaves the filter while its requester holds it Unique.
+     - high
+     - A lookup takes the newest update made after its own RAM read,
+       wherever that update is. A written update stays in the forwarding
+       compare until every lookup that read the bank before it has passed
+       S3.
+     - ``hn_set_spacing`` (one set at spacings of 1 to 6 cycles, holders
+       checked against the reference model). ``make model`` (pipeline
+       model).
+   * - HR4
+     - With the filter full every miss back-invalidates. Four BI trackers
+       of about 12 cycles give 0.33 misses per cycle, SRSP carries two flits
+       per miss so 0.5 is its ceiling, and waiting lookups that all look up
+       again at each BI end flood S1 and starve WB lookups.
+     - high
+     - Eight BI trackers. Waiting lookups queue, and one is woken, oldest
+       first, for each BI end or end of a tracker of its set. The targets
+       are 0.75 per cycle for sets with a free way and 0.4 with the filter
+       full.
+     - ``hn_full_filter``, which reports the rate and the REQ to MRD
+       latency.
+   * - HR5
+     - A WriteBack's tracker ends when MWR takes the write, and then serves
+       another line. The write ack comes back about 60 cycles later with an
+       error and the tracker's tag, and the capture names the line that
+       tracker now holds.
+     - medium
+     - Every write takes one of 64 write slots, which tags it and keeps its
+       line, node, id and opcode until the ack.
+     - ``hn_write_error_reused_tracker``, which checks the captured line
+       and ``irq_o``.
+   * - HD1
+     - The architecture gives the WB channel ``WB_TRACKERS`` credits, so
+       that every WB flit has a tracker on arrival. That needs a 16-entry
+       front FIFO of 636-bit flits.
+     - none
+     - 4 WB credits, one per FIFO entry, and the head flit waits in the FIFO
+       until a WB tracker is free. Nothing is lost or retried either way,
+       and the FIFO is a quarter of the size.
+     - Not written yet: WriteBacks from several nodes while every WB tracker
+       is busy, checking that each is answered once and that no WB credit
+       is overrun.
+   * - HD2
+     - After a memory read error the architecture writes the filter entry
+       back as it found it. That state no longer exists once a victim has
+       been back-invalidated or holders have been snooped.
+     - medium
+     - The entry is written back as the lookup left it, with the requester
+       removed. The requester keeps no copy after a Grant with error, so
+       this never drops a node that may hold the line.
+     - Not written yet: a memory read error on a ReadUnique that snooped
+       holders and on one that took a victim's way, followed by requests
+       from other nodes checked against the reference model.
+   * - HD3
+     - The architecture drops SnpRespData from a node found Shared as a
+       protocol error and changes no tracker. The transaction then waits
+       for that node's answer for ever.
+     - medium
+     - PROTOCOL is set and the data is ignored, but the flit counts as that
+       node's answer, so the transaction goes on as if the node had answered
+       SnpResp.
+     - Not written yet: a Shared holder that answers SnpUnique with
+       SnpRespData, checking PROTOCOL, the Grant data and the end of the
+       transaction.

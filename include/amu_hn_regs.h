@@ -1,0 +1,123 @@
+#ifndef AMU_HN_REGS_H
+#define AMU_HN_REGS_H
+
+/* REGISTER OFFSETS */
+#define AMU_HN_REG_ID                   0x000u
+#define AMU_HN_REG_PARAM0               0x004u
+#define AMU_HN_REG_PARAM1               0x008u
+#define AMU_HN_REG_STATUS               0x00Cu
+#define AMU_HN_REG_RESERVE_TIMEOUT      0x010u
+#define AMU_HN_REG_ERR_STATUS           0x020u
+#define AMU_HN_REG_ERR_IRQ_EN           0x024u
+#define AMU_HN_REG_ERR_CAPTURE0         0x028u
+#define AMU_HN_REG_ERR_CAPTURE1         0x02Cu
+#define AMU_HN_REG_ERR_CAPTURE2         0x030u
+#define AMU_HN_REG_NODE_MASK0           0x040u
+#define AMU_HN_REG_NODE_MASK(word)      (AMU_HN_REG_NODE_MASK0 + 4u * (word))
+#define AMU_HN_REG_CNT_LOOKUPS          0x080u
+#define AMU_HN_REG_CNT_SF_MISSES        0x084u
+#define AMU_HN_REG_CNT_BACK_INVALS      0x088u
+#define AMU_HN_REG_CNT_RETRIES          0x08Cu
+#define AMU_HN_REG_CNT_RESERVE_TIMEOUTS 0x090u
+#define AMU_HN_REG_CNT_STALE_WBS        0x094u
+
+/* RESET VALUES */
+#define AMU_HN_ID_VALUE                 0x484E0001u
+#define AMU_HN_RESERVE_TIMEOUT_RESET    0x00000400u
+#define AMU_HN_ERR_STATUS_RESET         0x00000000u
+#define AMU_HN_ERR_IRQ_EN_RESET         0x00000000u
+#define AMU_HN_ERR_CAPTURE_RESET        0x00000000u
+#define AMU_HN_NODE_MASK_RESET          0xFFFFFFFFu
+#define AMU_HN_CNT_RESET                0x00000000u
+
+/* PARAM0 */
+#define AMU_HN_PARAM0_SF_SETS_LOG2_SHIFT 0u
+#define AMU_HN_PARAM0_SF_SETS_LOG2_MASK  (0xFFu << AMU_HN_PARAM0_SF_SETS_LOG2_SHIFT)
+#define AMU_HN_PARAM0_SF_WAYS_SHIFT      8u
+#define AMU_HN_PARAM0_SF_WAYS_MASK       (0xFFu << AMU_HN_PARAM0_SF_WAYS_SHIFT)
+#define AMU_HN_PARAM0_SF_BANKS_SHIFT     16u
+#define AMU_HN_PARAM0_SF_BANKS_MASK      (0xFFu << AMU_HN_PARAM0_SF_BANKS_SHIFT)
+
+/* PARAM1 */
+#define AMU_HN_PARAM1_REQ_TRACKERS_SHIFT  0u
+#define AMU_HN_PARAM1_REQ_TRACKERS_MASK   (0xFFu << AMU_HN_PARAM1_REQ_TRACKERS_SHIFT)
+#define AMU_HN_PARAM1_WB_TRACKERS_SHIFT   8u
+#define AMU_HN_PARAM1_WB_TRACKERS_MASK    (0xFFu << AMU_HN_PARAM1_WB_TRACKERS_SHIFT)
+#define AMU_HN_PARAM1_BI_TRACKERS_SHIFT   16u
+#define AMU_HN_PARAM1_BI_TRACKERS_MASK    (0xFFu << AMU_HN_PARAM1_BI_TRACKERS_SHIFT)
+#define AMU_HN_PARAM1_RESERVE_SLOTS_SHIFT 24u
+#define AMU_HN_PARAM1_RESERVE_SLOTS_MASK  (0xFFu << AMU_HN_PARAM1_RESERVE_SLOTS_SHIFT)
+
+/* STATUS */
+#define AMU_HN_STATUS_SWEEP_DONE_SHIFT  0u
+#define AMU_HN_STATUS_SWEEP_DONE_MASK   (0x1u << AMU_HN_STATUS_SWEEP_DONE_SHIFT)
+#define AMU_HN_STATUS_BUSY_SHIFT        1u
+#define AMU_HN_STATUS_BUSY_MASK         (0x1u << AMU_HN_STATUS_BUSY_SHIFT)
+#define AMU_HN_STATUS_WRITE_SLOTS_SHIFT 8u
+#define AMU_HN_STATUS_WRITE_SLOTS_MASK  (0xFFu << AMU_HN_STATUS_WRITE_SLOTS_SHIFT)
+
+/* RESERVE_TIMEOUT, 0 acts as 1 */
+#define AMU_HN_RESERVE_TIMEOUT_SHIFT    0u
+#define AMU_HN_RESERVE_TIMEOUT_MASK     (0xFFFFu << AMU_HN_RESERVE_TIMEOUT_SHIFT)
+
+/* ERR_STATUS and ERR_IRQ_EN */
+#define AMU_HN_ERR_PROTOCOL_SHIFT       0u
+#define AMU_HN_ERR_PROTOCOL_MASK        (0x1u << AMU_HN_ERR_PROTOCOL_SHIFT)
+#define AMU_HN_ERR_DECODE_SHIFT         1u
+#define AMU_HN_ERR_DECODE_MASK          (0x1u << AMU_HN_ERR_DECODE_SHIFT)
+#define AMU_HN_ERR_NODE_SHIFT           2u
+#define AMU_HN_ERR_NODE_MASK            (0x1u << AMU_HN_ERR_NODE_SHIFT)
+#define AMU_HN_ERR_MEM_READ_SHIFT       3u
+#define AMU_HN_ERR_MEM_READ_MASK        (0x1u << AMU_HN_ERR_MEM_READ_SHIFT)
+#define AMU_HN_ERR_MEM_WRITE_SHIFT      4u
+#define AMU_HN_ERR_MEM_WRITE_MASK       (0x1u << AMU_HN_ERR_MEM_WRITE_SHIFT)
+#define AMU_HN_ERR_ALL_MASK             0x1Fu
+
+/* ERR_CAPTURE0 */
+#define AMU_HN_ERR_CAPTURE0_NODE_SHIFT   0u
+#define AMU_HN_ERR_CAPTURE0_NODE_MASK    (0xFFu << AMU_HN_ERR_CAPTURE0_NODE_SHIFT)
+#define AMU_HN_ERR_CAPTURE0_ID_SHIFT     8u
+#define AMU_HN_ERR_CAPTURE0_ID_MASK      (0xFFu << AMU_HN_ERR_CAPTURE0_ID_SHIFT)
+#define AMU_HN_ERR_CAPTURE0_OPCODE_SHIFT 16u
+#define AMU_HN_ERR_CAPTURE0_OPCODE_MASK  (0xFu << AMU_HN_ERR_CAPTURE0_OPCODE_SHIFT)
+/* Holds the index of the ERR_STATUS bit, not the bit itself. */
+#define AMU_HN_ERR_CAPTURE0_ERR_SHIFT    20u
+#define AMU_HN_ERR_CAPTURE0_ERR_MASK     (0xFu << AMU_HN_ERR_CAPTURE0_ERR_SHIFT)
+#define AMU_HN_ERR_CAPTURE0_VALID_SHIFT  31u
+#define AMU_HN_ERR_CAPTURE0_VALID_MASK   (0x1u << AMU_HN_ERR_CAPTURE0_VALID_SHIFT)
+
+/* ERR_CAPTURE1 and ERR_CAPTURE2, line address bits */
+#define AMU_HN_ERR_CAPTURE1_LINE_LO_MASK 0xFFFFFFFFu
+#define AMU_HN_ERR_CAPTURE2_LINE_HI_MASK 0x3FFu
+#define AMU_HN_ERR_CAPTURE2_LINE_HI_POS  32u
+
+/* NODE_MASK, node n is bit n % 32 of word n / 32 */
+#define AMU_HN_NODE_MASK_WORDS          8u
+#define AMU_HN_NODE_MASK_WORD(node)     ((node) / 32u)
+#define AMU_HN_NODE_MASK_BIT(node)      (0x1u << ((node) % 32u))
+
+/* CAPTURED OPCODES */
+#define AMU_HN_OP_READ_SHARED           0x0u
+#define AMU_HN_OP_READ_UNIQUE           0x1u
+#define AMU_HN_OP_READ_ONCE             0x2u
+#define AMU_HN_OP_REQ_UNKNOWN           0x3u
+#define AMU_HN_OP_WRITE_BACK            0x4u
+#define AMU_HN_OP_EVICT                 0x5u
+#define AMU_HN_OP_WRITE_UNIQUE          0x6u
+#define AMU_HN_OP_WB_UNKNOWN            0x7u
+#define AMU_HN_OP_BACK_INVAL            0x8u
+#define AMU_HN_OP_SRSP                  0xAu
+
+/* DEFAULT SIZES */
+#define AMU_HN_SF_SETS                  2048u
+#define AMU_HN_SF_WAYS                  8u
+#define AMU_HN_SF_BANKS                 8u
+#define AMU_HN_REQ_TRACKERS             64u
+#define AMU_HN_WB_TRACKERS              16u
+#define AMU_HN_BI_TRACKERS              8u
+#define AMU_HN_WRITE_SLOTS              64u
+#define AMU_HN_RESERVE_SLOTS            16u
+#define AMU_HN_LINE_BYTES               64u
+#define AMU_HN_NODES                    256u
+
+#endif /* AMU_HN_REGS_H */
