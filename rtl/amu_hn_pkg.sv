@@ -275,6 +275,7 @@ package amu_hn_pkg;
     logic          victim;           // way taken from a line, which moves to a BI tracker
     trk_t          bi_trk;
     line_addr_t    victim_line;
+    hn_sf_state_e  victim_state;
     hn_holders_t   victim_holders;
   } hn_sf_result_t;
 
@@ -298,12 +299,18 @@ package amu_hn_pkg;
     logic got_data;  // a SnpRespData was written to the line buffer
   } hn_snp_done_t;
 
+  typedef struct packed {
+    logic valid;
+    trk_t trk;
+  } hn_trk_evt_t;
+
   // A GrantAck and the CAM's answer for its line
   typedef struct packed {
     logic       valid;
     logic       hit;
     trk_t       trk;
     node_t      node;
+    id_t        id;
     line_addr_t line_addr;
   } hn_gack_t;
 

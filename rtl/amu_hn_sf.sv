@@ -20,9 +20,7 @@ module amu_hn_sf
     input  logic                        bi_avail_i,
     input  trk_t                        bi_trk_i,
     output logic                        victim_query_valid_o,
-    output logic          [  SET_W-1:0] victim_query_set_o,
     output line_addr_t                  victim_query_line_o,
-    input  logic          [SF_WAYS-1:0] victim_ways_busy_i,
     input  logic                        victim_line_busy_i,
     output hn_cnt_evt_t                 cnt_o
 );
@@ -266,9 +264,7 @@ module amu_hn_sf
       .bi_avail_i          (bi_avail_i),
       .bi_trk_i            (bi_trk_i),
       .victim_query_valid_o(victim_query_valid_o),
-      .victim_query_set_o  (victim_query_set_o),
       .victim_query_line_o (victim_query_line_o),
-      .victim_ways_busy_i  (victim_ways_busy_i),
       .victim_line_busy_i  (victim_line_busy_i),
       .upd_valid_o         (upd_valid),
       .upd_word_o          (upd_word),

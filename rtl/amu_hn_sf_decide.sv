@@ -30,9 +30,7 @@ module amu_hn_sf_decide
     input  logic                             bi_avail_i,
     input  trk_t                             bi_trk_i,
     output logic                             victim_query_valid_o,
-    output logic          [       SET_W-1:0] victim_query_set_o,
     output line_addr_t                       victim_query_line_o,
-    input  logic          [     SF_WAYS-1:0] victim_ways_busy_i,
     input  logic                             victim_line_busy_i,
     // update to the write queue
     output logic                             upd_valid_o,
@@ -117,10 +115,11 @@ module amu_hn_sf_decide
   end
 
   // Group bits of every holder, for a field that turns coarse
+  // A coarse field's bits are not pointers, so they add no group here.
   always_comb begin
     found_groups = '0;
     for (int ptr = 0; ptr < PRECISE_PTRS; ptr++) begin
-      if (ptr_valid[ptr]) begin
+      if (!coarse && ptr_valid[ptr]) begin
         found_groups[found_ptrs[ptr].node[NODE_W-1:GROUP_W]] = 1'b1;
       end
     end
@@ -288,11 +287,9 @@ module amu_hn_sf_decide
   logic [WAY_W-1:0] way;
 
   assign victim_query_valid_o = valid_q && need_way && !free_q;
-  assign victim_query_set_o = s4_set_o;
   assign victim_query_line_o = victim_line_q;
 
-  assign take_victim = victim_query_valid_o && !victim_ways_busy_i[victim_way_q] &&
-      !victim_line_busy_i && bi_avail_i;
+  assign take_victim = victim_query_valid_o && !victim_line_busy_i && bi_avail_i;
   assign wait_way = victim_query_valid_o && !take_victim;
 
   always_comb begin
@@ -396,6 +393,7 @@ module amu_hn_sf_decide
         result_o.bi_trk = bi_trk_i;
         result_o.victim_line = victim_line_q;
         result_o.victim_holders = victim_holders_q;
+        result_o.victim_state = word_q[victim_way_q].state;
       end
     end
   end
@@ -413,7 +411,7 @@ module amu_hn_sf_decide
   `AMU_ASSERT_KNOWN(ValidKnown, valid_q)
   `AMU_ASSERT(ResultKnown, valid_q |-> !$isunknown(result_o))
   `AMU_ASSERT(QueryAnswerKnown, victim_query_valid_o |-> !$isunknown
-                                ({victim_ways_busy_i, victim_line_busy_i, bi_avail_i}))
+                                ({victim_line_busy_i, bi_avail_i}))
   `AMU_ASSERT(WaitNoVictim, !(result_o.wait_way && result_o.victim))
   `AMU_ASSERT(VictimValid, take_victim |-> (word_q[victim_way_q].state != SF_INVALID))
   `AMU_ASSERT(UniqueOneHolder,

@@ -22,3 +22,15 @@ module ICGx1_ASAP7_75t_R (
     output GCLK
 );
 endmodule
+
+// Blackbox of the ASAP7 one-port RAM macro, for reading the design without its model.
+(* blackbox *)
+module fakeram7_256x256 (
+    input          clk,
+    input          ce_in,
+    input          we_in,
+    input  [  7:0] addr_in,
+    input  [255:0] wd_in,
+    output [255:0] rd_out
+);
+endmodule

@@ -47,7 +47,6 @@ module amu_hn_sf_tb
   logic                        bi_avail = 1'b1;
   trk_t                        bi_trk = '0;
   logic                        query_valid;
-  logic          [  SET_W-1:0] query_set;
   line_addr_t                  query_line;
   logic          [SF_WAYS-1:0] ways_busy;
   logic                        line_busy;
@@ -70,9 +69,7 @@ module amu_hn_sf_tb
       .bi_avail_i          (bi_avail),
       .bi_trk_i            (bi_trk),
       .victim_query_valid_o(query_valid),
-      .victim_query_set_o  (query_set),
       .victim_query_line_o (query_line),
-      .victim_ways_busy_i  (ways_busy),
       .victim_line_busy_i  (line_busy),
       .cnt_o               (cnt)
   );
@@ -80,14 +77,13 @@ module amu_hn_sf_tb
   // TRACKER ANSWERS
   // Busy ways per set and busy lines of the pool, redrawn now and then. The
   // answer is combinational on the query, as the tracker gives it.
-  logic        [SF_WAYS-1:0] busy_ways        [SF_SETS];
   logic                      busy_lines       [ TAGS+1] [SF_SETS];
   int unsigned               busy_percent = 0;
 
   always_comb begin
     int unsigned tag_index;
     tag_index = int'(query_line[SET_W+:8]);
-    ways_busy = busy_ways[query_set];
+    ways_busy = '0;
     line_busy = 1'b0;
     if (query_line[LINE_ADDR_W-1:SET_W+8] == LINE_BASE[LINE_ADDR_W-1:SET_W+8] && tag_index <= TAGS)
       line_busy = busy_lines[tag_index][query_line[SET_W-1:0]];
@@ -428,7 +424,6 @@ module amu_hn_sf_tb
     // Victim query
     check_field("victim query", 64'(query_valid), 64'(e.query), what);
     if (e.query && query_valid) begin
-      check_field("victim query set", 64'(query_set), 64'(sent.lookup.line_addr[SET_W-1:0]), what);
       check_field("victim query line", 64'(query_line), 64'(e.query_line), what);
     end
 
@@ -543,8 +538,6 @@ module amu_hn_sf_tb
   endfunction
 
   task automatic redraw_answers(int unsigned percent);
-    foreach (busy_ways[s])
-      for (int w = 0; w < SF_WAYS; w++) busy_ways[s][w] = ($urandom_range(99) < percent / 2);
     foreach (busy_lines[t, s]) busy_lines[t][s] = ($urandom_range(99) < percent);
   endtask
 
@@ -657,7 +650,6 @@ module amu_hn_sf_tb
     node_t nodes[8] = '{a, b, c, a, c, b, b, a};
     int unsigned tags[8] = '{1, 2, 1, 2, 3, 2, 4, 2};
     bi_avail = 1'b1;
-    foreach (busy_ways[s]) busy_ways[s] = '0;
     foreach (busy_lines[t, s]) busy_lines[t][s] = 1'b0;
     for (int step = 0; step < 8; step++) begin
       send(ops[step], nodes[step], pool_line(set, tags[step]));
@@ -671,7 +663,6 @@ module amu_hn_sf_tb
   // update, so the write queue fills while the bank is read every cycle
   task automatic queue_fill_test();
     bi_avail = 1'b1;
-    foreach (busy_ways[s]) busy_ways[s] = '0;
     foreach (busy_lines[t, s]) busy_lines[t][s] = 1'b0;
     for (int step = 0; step < 24; step++)
       send(OP_READ_SHARED, NodeList[step%NODE_POOL], pool_line((step % 2) * SF_BANKS, 1 + step % 4
@@ -700,7 +691,6 @@ module amu_hn_sf_tb
     $display("INFO seed %0d", seed);
     void'($urandom(seed));
     foreach (model[s, w]) free_entry(s, w);
-    foreach (busy_ways[s]) busy_ways[s] = '0;
     foreach (busy_lines[t, s]) busy_lines[t][s] = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
