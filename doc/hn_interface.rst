@@ -44,7 +44,7 @@ and field widths do not change with the parameters.
      - snoop filter ways per set
    * - ``SF_BANKS``
      - 8
-     - power of two, 1 to 8
+     - power of two, 2 to 8
      - snoop filter banks
    * - ``REQ_TRACKERS``
      - 64
@@ -906,7 +906,8 @@ first source in this list is captured:
    * - memory read error (read data with error 1)
      - Grant with error at the point the Grant would have been sent. The
        filter entry is written back as the lookup left it, with the
-       requester removed. Snoops already answered stay done, and a victim
+       requester removed from a precise field. A coarse field is left as it
+       is. Snoops already answered stay done, and a victim
        stays back-invalidated. A ReadOnce's Grant with error is not
        acknowledged, the others are.
      - MEM_READ
@@ -940,8 +941,8 @@ first source in this list is captured:
      - those of the SRSP flit, opcode 0xA
    * - an answer from a node that was not snooped, a second answer once all
        are in, an answer for a line with no snooping transaction, a
-       GrantAck that no Grant waits for (that of a ReadOnce included), SRSP
-       kind 3
+       GrantAck that no Grant waits for (that of a ReadOnce included, and
+       one whose id is not that of the waiting Grant), SRSP kind 3
      - Dropped, its credit returned, no transaction changes.
      - PROTOCOL
      - those of the SRSP flit, opcode 0xA
@@ -1364,4 +1365,30 @@ Decisions from the protocol models
 ----------------------------------
 
 The findings of the protocol and pipeline models that fix behaviour at the
-ports are listed here.
+ports are listed here. *Home node protocol models* gives each one with its
+counterexample.
+
+- A ReadOnce transaction ends with its Grant, so the next transaction of the
+  line may snoop the same node while that Grant is still on its way. The
+  rule of no snoop before the GrantAck covers only Grants that are
+  acknowledged. A requester answers such a snoop as for a line it does not
+  hold, and the ReadOnce data is the line as it was at the Grant.
+- A ReadUnique sent from Shared that gets Grant with error leaves the
+  requester Invalid. The filter is written without it, which is safe because
+  the transaction holds the line until the GrantAck.
+- After ReadShared or ReadOnce on an owner that answers Invalid, the filter
+  still names that node. The AMU can then be snooped while it fetches the
+  line, as given under Tresco-AMU on the home port.
+- The memory write of SnpRespData and the Grant that carries the same data
+  may come in either order.
+- Two lookups of one set at any spacing end as if made one at a time. This
+  includes an update queued in the cycle before the other lookup's read and
+  written after it.
+- A request whose line's last transaction ends in the request's own
+  acceptance cycle is served as a request to a line with no transaction.
+- A lookup that starts to wait for a way in the cycle in which a
+  transaction of its set ends is woken by that end if the end wakes no older
+  lookup.
+- A request accepted for a line that a lookup is about to back-invalidate
+  waits behind the back-invalidation. A request that is answered Retry never
+  keeps a way from being taken.

@@ -157,7 +157,8 @@ module amu_hn_flow
   assign snoop_read = snp_done_i.valid && has(read_later_q, snp_done_i.trk) && !snp_done_i.got_data;
 
   assign gack_waiting = has(gack_wait_q, gack_i.trk);
-  assign gack_match = gack_i.hit && gack_waiting && rec_i[gack_i.trk].node == gack_i.node;
+  assign gack_match = gack_i.hit && gack_waiting && rec_i[gack_i.trk].node == gack_i.node &&
+      rec_i[gack_i.trk].id == gack_i.id;
   assign gack_ok = gack_i.valid && gack_match;
 
   assign result_start = trk_bit(result_i.valid, result_i.trk);

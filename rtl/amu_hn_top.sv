@@ -70,8 +70,8 @@ module amu_hn_top
   if (SF_SETS < 16 || SF_SETS > 2048 || (SF_SETS & (SF_SETS - 1)) != 0) begin : g_sets_check
     $error("amu_hn_top SF_SETS must be a power of two from 16 to 2048");
   end
-  if (SF_BANKS < 1 || SF_BANKS > 8 || (SF_BANKS & (SF_BANKS - 1)) != 0) begin : g_banks_check
-    $error("amu_hn_top SF_BANKS must be a power of two from 1 to 8");
+  if (SF_BANKS < 2 || SF_BANKS > 8 || (SF_BANKS & (SF_BANKS - 1)) != 0) begin : g_banks_check
+    $error("amu_hn_top SF_BANKS must be a power of two from 2 to 8");
   end
   if (SF_SETS < 2 * SF_BANKS) begin : g_sets_per_bank_check
     $error("amu_hn_top needs at least two sets per bank");
