@@ -20,6 +20,14 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 RTL_LIST := $(BUILD_DIR)/rtl.f
+HN_RTL_LIST := $(BUILD_DIR)/hn_rtl.f
+
+# Home node builds covered by lint, elab and test. The small build forces
+# back-invalidations, Retries and full pools.
+HN_BUILDS ?= default small
+HN_PARAMS_default :=
+HN_PARAMS_small := -GSF_SETS=16 -GSF_WAYS=2 -GSF_BANKS=2 -GREQ_TRACKERS=8 -GWB_TRACKERS=4 \
+  -GBI_TRACKERS=2 -GWRITE_SLOTS=4 -GRESERVE_SLOTS=4
 
 # Every test binary counts line, branch and cover-point hits, so make coverage
 # reads what make test leaves and builds nothing of its own. COVERAGE=0 drops
@@ -41,7 +49,8 @@ $(VERILATOR) $(SIM_FLAGS) --top-module $(2) $(3) -Mdir $(1) > $(1).log 2>&1 || \
 $(MAKE) --no-print-directory -C $(1) -f V$(2).mk >> $(1).log 2>&1 || { tail -40 $(1).log; exit 1; }
 endef
 
-.PHONY: all lint elab test test-one sim unit coverage model formal mutants synth synth-sync pnr pnr-unit
+.PHONY: all lint hn-lint elab test hn-test test-one sim unit coverage model formal mutants synth synth-sync pnr
+.PHONY: pnr-unit
 .PHONY: pnr-report gls-synth gls gls-rtl clean
 all: lint test elab
 
@@ -52,6 +61,13 @@ $(RTL_LIST): rtl/amu.f FORCE
 	@cmp -s $@.tmp $@ || mv $@.tmp $@
 	@rm -f $@.tmp
 FORCE:
+
+# The home node's own file list, rewritten the same way.
+$(HN_RTL_LIST): rtl/amu_hn.f FORCE
+	@mkdir -p $(BUILD_DIR)
+	@sed -e 's#^+incdir+rtl#+incdir+$(RTL_DIR)#' -e 's#^rtl/#$(RTL_DIR)/#' rtl/amu_hn.f > $@.tmp
+	@cmp -s $@.tmp $@ || mv $@.tmp $@
+	@rm -f $@.tmp
 
 # A change of build flags, or of the coverage scope, rebuilds every binary.
 $(BUILD_DIR)/flags: FORCE
@@ -70,9 +86,18 @@ lint: $(RTL_LIST)
 	  echo "lint: slang FP_EN=$$fp SYNC_EN=$$sy"; \
 	  $(SLANG) -q -j $(JOBS) -f $(RTL_LIST) --top amu_top -G FP_EN=$$fp -G SYNC_EN=$$sy; \
 	done
+	@$(MAKE) --no-print-directory hn-lint
+
+hn-lint: $(HN_RTL_LIST)
+	@$(foreach b,$(HN_BUILDS), \
+	  echo "lint: verilator home node $(b)"; \
+	  $(VERILATOR) --lint-only -Wall lint/hn_waivers.vlt -f $(HN_RTL_LIST) --top-module amu_hn_top \
+	    $(HN_PARAMS_$(b)); \
+	  echo "lint: slang home node $(b)"; \
+	  $(SLANG) -q -j $(JOBS) -f $(HN_RTL_LIST) --top amu_hn_top $(subst -G,-G ,$(HN_PARAMS_$(b)));)
 
 # ELAB
-elab: $(RTL_LIST)
+elab: $(RTL_LIST) $(HN_RTL_LIST)
 	@mkdir -p $(BUILD_DIR)/elab
 	@for b in $(FEATURE_BUILDS); do \
 	  fp=$${b%,*}; sy=$${b#*,}; \
@@ -87,6 +112,17 @@ elab: $(RTL_LIST)
 	    -p "check -assert" \
 	    -p "select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
 	done
+	@$(foreach b,$(HN_BUILDS), \
+	  echo "elab: yosys home node $(b)"; \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/yosys_hn_$(b).log \
+	    -p "read_verilog -sv syn/macros_blackbox.v" \
+	    -p "read_slang -DSYNTHESIS -f $(HN_RTL_LIST) --top amu_hn_top $(subst -G,-G ,$(HN_PARAMS_$(b)))" \
+	    -p "hierarchy -check -top amu_hn_top" \
+	    -p "proc" \
+	    -p "flatten" \
+	    -p "opt_clean" \
+	    -p "check -assert" \
+	    -p "select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr";)
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # SIMULATION BUILDS
@@ -101,8 +137,17 @@ BUILD_PARAMS_nosync := -GSYNC_EN=0
 BUILD_PARAMS_base := -GFP_EN=0 -GSYNC_EN=0
 SIM_BUILDS := $(sort $(shell awk '!/^[[:space:]]*(#|$$)/ { print $$2 }' dv/tests.list))
 SIM_BINS := $(foreach b,$(SIM_BUILDS),$(BUILD_DIR)/sim_$(b)/Vamu_tb)
-SIM_DEPS := $(RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/tb/*.sv dv/tb/*.svh) dv/tb.f \
-  $(BUILD_DIR)/flags
+SIM_DEPS := $(RTL_LIST) $(filter-out $(RTL_DIR)/amu_hn_%,$(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh)) \
+  $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/tb.f $(BUILD_DIR)/flags
+
+# The home node's bench carries no coverage counters yet.
+HN_SIM_FLAGS := $(filter-out --coverage-line --coverage-user $(filter %.vlt,$(COV_FLAGS)),$(SIM_FLAGS))
+HN_SIM_BUILDS := $(sort $(shell awk '!/^[[:space:]]*(#|$$)/ { print $$2 }' dv/hn_tests.list 2>/dev/null))
+HN_SIM_BINS := $(foreach b,$(HN_SIM_BUILDS),$(BUILD_DIR)/hn_sim_$(b)/Vamu_hn_tb)
+HN_SIM_DEPS := $(HN_RTL_LIST) $(wildcard $(RTL_DIR)/amu_hn_*.sv $(RTL_DIR)/amu_ram_*.sv $(RTL_DIR)/*.svh) \
+  $(wildcard dv/hn_tb/*.sv dv/hn_tb/*.svh) dv/hn_tb.f
+HN_UNIT_BINS := $(BUILD_DIR)/hn_sf_unit/Vamu_hn_sf_tb $(BUILD_DIR)/hn_periph_unit/Vamu_hn_periph_tb \
+  $(BUILD_DIR)/hn_tracker_unit/Vamu_hn_tracker_tb
 
 UNIT_BINS := $(BUILD_DIR)/exec_unit/Vamu_exec_tb $(BUILD_DIR)/exec_unit_macro/Vamu_exec_tb \
   $(BUILD_DIR)/fp_add_unit/Vamu_fp_add_tb
@@ -112,6 +157,34 @@ sim:
 
 $(BUILD_DIR)/sim_%/Vamu_tb: $(SIM_DEPS)
 	$(call verilate,$(BUILD_DIR)/sim_$*,amu_tb,-I$(RTL_DIR) -Idv/tb -f $(RTL_LIST) -f dv/tb.f $(BUILD_PARAMS_$*))
+
+# Home node builds, verilated with the same flags less coverage.
+define hn_verilate
+$(VERILATOR) $(HN_SIM_FLAGS) --top-module $(2) $(3) -Mdir $(1) > $(1).log 2>&1 || \
+  { tail -40 $(1).log; exit 1; }
+$(MAKE) --no-print-directory -C $(1) -f V$(2).mk >> $(1).log 2>&1 || { tail -40 $(1).log; exit 1; }
+endef
+
+$(BUILD_DIR)/hn_sim_%/Vamu_hn_tb: $(HN_SIM_DEPS)
+	$(call hn_verilate,$(BUILD_DIR)/hn_sim_$*,amu_hn_tb,-I$(RTL_DIR) -Idv/hn_tb -f $(HN_RTL_LIST) -f dv/hn_tb.f \
+	  $(HN_PARAMS_$*))
+
+$(BUILD_DIR)/hn_sf_unit/Vamu_hn_sf_tb: $(HN_RTL_LIST) $(HN_SIM_DEPS) $(wildcard dv/unit/hn_sf/*.sv) dv/unit/hn_sf/tb.f
+	$(call hn_verilate,$(BUILD_DIR)/hn_sf_unit,amu_hn_sf_tb,-I$(RTL_DIR) -f $(HN_RTL_LIST) -f dv/unit/hn_sf/tb.f)
+
+# The tracker bench brings its own model of amu_hn_flow, so it takes its own
+# file list, rewritten like the others.
+$(BUILD_DIR)/hn_tracker_unit/Vamu_hn_tracker_tb: $(HN_SIM_DEPS) $(wildcard dv/unit/hn_tracker/*.sv) dv/unit/hn_tracker/tb.f
+	@mkdir -p $(BUILD_DIR)
+	@sed -e 's#^+incdir+rtl#+incdir+$(RTL_DIR)#' -e 's#^rtl/#$(RTL_DIR)/#' dv/unit/hn_tracker/tb.f \
+	  > $(BUILD_DIR)/hn_tracker_unit.f
+	$(call hn_verilate,$(BUILD_DIR)/hn_tracker_unit,amu_hn_tracker_tb,-I$(RTL_DIR) -f $(BUILD_DIR)/hn_tracker_unit.f)
+
+# The ports, registers, line buffer and memory units on one bench.
+$(BUILD_DIR)/hn_periph_unit/Vamu_hn_periph_tb: $(HN_SIM_DEPS) $(wildcard dv/unit/hn_periph/*.sv dv/unit/hn_periph/*.svh) \
+  dv/unit/hn_periph/tb.f
+	$(call hn_verilate,$(BUILD_DIR)/hn_periph_unit,amu_hn_periph_tb,--timescale 1ns/100ps -I$(RTL_DIR) \
+	  -f $(HN_RTL_LIST) -f dv/unit/hn_periph/tb.f)
 
 $(BUILD_DIR)/exec_unit/Vamu_exec_tb: $(RTL_LIST) $(BUILD_DIR)/flags $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/unit/exec/*.sv) dv/unit/exec/tb.f dv/tb/amu_tb_fp.svh
 	$(call verilate,$(BUILD_DIR)/exec_unit,amu_exec_tb,-I$(RTL_DIR) -f $(RTL_LIST) -f dv/unit/exec/tb.f)
@@ -135,8 +208,15 @@ unit:
 # Runs every line of dv/tests.list and the unit benches. Tests named in
 # dv/known_issues.list may fail without failing the target.
 test:
-	@$(MAKE) --no-print-directory -j $(JOBS) $(SIM_BINS) $(UNIT_BINS)
-	@scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
+	@$(MAKE) --no-print-directory -j $(JOBS) $(SIM_BINS) $(UNIT_BINS) $(HN_SIM_BINS) $(HN_UNIT_BINS)
+	@status=0; \
+	scripts/run_tests.sh $(BUILD_DIR) $(JOBS) || status=1; \
+	TEST_SET=hn scripts/run_tests.sh $(BUILD_DIR) $(JOBS) || status=1; \
+	exit $$status
+
+hn-test:
+	@$(MAKE) --no-print-directory -j $(JOBS) $(HN_SIM_BINS) $(HN_UNIT_BINS)
+	@TEST_SET=hn scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
 
 # COVERAGE
 # Merges the data of every run of make test, then reports line and branch
@@ -147,8 +227,15 @@ coverage: test
 # One test against the build in BUILD_DIR, for the mutant runs. Only the
 # build of the test's first line in dv/tests.list is made.
 TEST_BUILD = $(shell awk '$$1 == "$(TEST)" { print $$2; exit }' dv/tests.list)
-test-one: $(RTL_LIST)
-	@if [ "$(TEST)" = exec_unit ] || [ "$(TEST)" = exec_unit_macro ]; then \
+HN_TEST_BUILD = $(shell awk '$$1 == "$(TEST)" { print $$2; exit }' dv/hn_tests.list 2>/dev/null)
+test-one: $(RTL_LIST) $(HN_RTL_LIST)
+	@if [ "$(TEST)" = hn_sf_unit ] || [ "$(TEST)" = hn_periph_unit ] || [ "$(TEST)" = hn_tracker_unit ]; then \
+	  $(MAKE) --no-print-directory $(BUILD_DIR)/$(TEST)/V$(subst _unit,,amu_$(TEST))_tb \
+	    RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
+	elif [ -n "$(HN_TEST_BUILD)" ]; then \
+	  $(MAKE) --no-print-directory $(BUILD_DIR)/hn_sim_$(HN_TEST_BUILD)/Vamu_hn_tb \
+	    RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
+	elif [ "$(TEST)" = exec_unit ] || [ "$(TEST)" = exec_unit_macro ]; then \
 	  $(MAKE) --no-print-directory $(BUILD_DIR)/$(TEST)/Vamu_exec_tb RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
 	elif [ "$(TEST)" = fp_add_unit ]; then \
 	  $(MAKE) --no-print-directory $(BUILD_DIR)/fp_add_unit/Vamu_fp_add_tb \
@@ -157,7 +244,12 @@ test-one: $(RTL_LIST)
 	  $(MAKE) --no-print-directory $(BUILD_DIR)/sim_$(TEST_BUILD)/Vamu_tb \
 	    RTL_DIR=$(RTL_DIR) BUILD_DIR=$(BUILD_DIR); \
 	fi
-	@scripts/run_tests.sh $(BUILD_DIR) 1 $(TEST)
+	@if [ "$(TEST)" = hn_sf_unit ] || [ "$(TEST)" = hn_periph_unit ] || [ "$(TEST)" = hn_tracker_unit ] || \
+	  [ -n "$(HN_TEST_BUILD)" ]; then \
+	  TEST_SET=hn scripts/run_tests.sh $(BUILD_DIR) 1 $(TEST); \
+	else \
+	  scripts/run_tests.sh $(BUILD_DIR) 1 $(TEST); \
+	fi
 
 # FORMAL
 # Every task of formal/amu.sby is a sby run of its own with one process at a
@@ -188,9 +280,11 @@ $(BUILD_DIR)/formal/%.run: FORCE
 
 # PROTOCOL MODELS (outside CI)
 # A model that runs past five minutes fails.
+MODELS ?= amu_protocol amu_pipeline amu_hn_protocol amu_hn_pipeline
+
 model:
 	@mkdir -p $(BUILD_DIR)/model
-	@for m in amu_protocol amu_pipeline; do \
+	@for m in $(MODELS); do \
 	  echo "model: $$m"; \
 	  rumur --pack-state off --threads 4 --output $(BUILD_DIR)/model/$$m.c model/$$m.m || exit 1; \
 	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$m $(BUILD_DIR)/model/$$m.c -lpthread || exit 1; \

@@ -206,7 +206,7 @@ run_row() {
     if [[ $summary =~ ([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then
       if [ "${BASH_REMATCH[1]}" -gt 0 ]; then
         result=survived
-      elif grep -qsE 'TEST FAILED|[Aa]ssertion .*failed' "$dir"/tests/*.log; then
+      elif grep -qsE 'TEST FAILED|[Aa]ssertion .*failed' "$dir"/tests/*.log "$dir"/hn_tests/*.log; then
         result=killed
       fi
     fi

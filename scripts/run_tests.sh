@@ -7,8 +7,17 @@ set -uo pipefail
 build_dir=$1
 jobs=$2
 only=${3:-}
-log_dir=$build_dir/tests
-cov_dir=$build_dir/coverage/data
+# TEST_SET=hn runs the home node's list on its own bench, without coverage data.
+test_set=${TEST_SET:-amu}
+if [ "$test_set" = hn ]; then
+  test_list=dv/hn_tests.list
+  log_dir=$build_dir/hn_tests
+  cov_dir=$build_dir/hn_coverage/data
+else
+  test_list=dv/tests.list
+  log_dir=$build_dir/tests
+  cov_dir=$build_dir/coverage/data
+fi
 mkdir -p "$log_dir" "$cov_dir"
 rm -f "$log_dir"/*.result
 [ -z "$only" ] && rm -f "$cov_dir"/*.dat
@@ -19,7 +28,15 @@ run_one() {
   local cov=+verilator+coverage+file+$cov_dir/${name}_${build}_${seed}.dat
   local bin=$build_dir/sim_$build/Vamu_tb
   local args=(+TEST="$name" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
-  if [ "$name" = exec_unit ] || [ "$name" = exec_unit_macro ]; then
+  if [ "$test_set" = hn ]; then
+    bin=$build_dir/hn_sim_$build/Vamu_hn_tb
+    cov=
+  fi
+  if [[ $name == hn_*_unit ]]; then
+    bin=$build_dir/$name/Vamu_${name%_unit}_tb
+    bin=${bin/Vhn_/Vamu_hn_}
+    args=(+SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
+  elif [ "$name" = exec_unit ] || [ "$name" = exec_unit_macro ]; then
     bin=$build_dir/$name/Vamu_exec_tb
     args=(+SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
   elif [ "$name" = fp_add_unit ]; then
@@ -31,7 +48,7 @@ run_one() {
     echo "FAIL" > "$log_dir/${name}_${build}_${seed}.result"
     return
   fi
-  timeout 900 "$bin" "${args[@]}" "$cov" > "$log" 2>&1
+  timeout 900 "$bin" "${args[@]}" ${cov:+"$cov"} > "$log" 2>&1
   local rc=$?
   [ $rc -eq 124 ] && echo "TIMEOUT after 900 s of wall clock" >> "$log"
   if [ $rc -eq 0 ] && grep -q "^TEST PASSED ${name%_macro}\b" "$log"; then
@@ -41,16 +58,23 @@ run_one() {
   fi
 }
 export -f run_one
-export log_dir build_dir cov_dir
+export log_dir build_dir cov_dir test_set
 
 # The exec unit bench runs as one more test on two seeds, and the FP adder
 # bench on one.
 {
-  grep -v '^\s*#' dv/tests.list | grep -v '^\s*$'
-  echo "exec_unit unit 1"
-  echo "exec_unit unit 2"
-  echo "exec_unit_macro unit 1"
-  echo "fp_add_unit unit 1"
+  grep -v '^\s*#' "$test_list" | grep -v '^\s*$'
+  if [ "$test_set" = hn ]; then
+    echo "hn_sf_unit unit 1"
+    echo "hn_periph_unit unit 1"
+    echo "hn_periph_unit unit 2"
+    echo "hn_tracker_unit unit 1"
+  else
+    echo "exec_unit unit 1"
+    echo "exec_unit unit 2"
+    echo "exec_unit_macro unit 1"
+    echo "fp_add_unit unit 1"
+  fi
 } | awk -v only="$only" 'only == "" || ($1 == only && !seen++)' > "$log_dir/selected.list"
 
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' < "$log_dir/selected.list"
