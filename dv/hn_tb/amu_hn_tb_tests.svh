@@ -286,6 +286,7 @@ class hn_tests;
   `include "amu_hn_tb_tests_error.svh"
   `include "amu_hn_tb_tests_race.svh"
   `include "amu_hn_tb_tests_perf.svh"
+  `include "amu_hn_tb_tests_model.svh"
 
   // SMOKE
   task automatic test_smoke();
@@ -331,7 +332,7 @@ class hn_tests;
   task automatic run(string name);
     env.max_cycles = 400_000;
     // a small MWR credit pool lets a test stop memory writes at once
-    if (name inside {"hn_err_no_credit", "hn_pools_full"}) env.mwr_credits.pool = 2;
+    if (name inside {"hn_err_no_credit", "hn_pools_full", "hn_wb_waits_for_tracker"}) env.mwr_credits.pool = 2;
     // outbound pools are handed out at link-up, so back-pressure is set before it
     if (name inside {"hn_random", "hn_random_errors", "hn_reset_traffic"}) begin
       env.set_backpressure(1, 6, 20);
@@ -385,6 +386,14 @@ class hn_tests;
       "hn_perf_read_write": test_perf_read_write();
       "hn_perf_full_filter": test_perf_full_filter();
       "hn_perf_snoop": test_perf_snoop();
+      "hn_model_grant_ack_holds_line": test_model_grant_ack_holds_line();
+      "hn_model_stale_amu_snoop": test_model_stale_amu_snoop();
+      "hn_model_bi_reuse_under_chain": test_model_bi_reuse_under_chain();
+      "hn_model_wake_in_end_cycle": test_model_wake_in_end_cycle();
+      "hn_model_victim_in_h1_retried": test_model_victim_in_h1_retried();
+      "hn_wb_waits_for_tracker": test_wb_waits_for_tracker();
+      "hn_err_mem_read_restore": test_err_mem_read_restore();
+      "hn_err_shared_data": test_err_shared_data();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     finish();
