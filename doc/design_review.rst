@@ -721,8 +721,11 @@ Home node
 HR1 to HR5 come from the review of the home node architecture, each with the
 case that broke it. HD1 to HD3 are places where the home node interface
 specification departs from that architecture or completes it, and their fix
-column gives the decision and its reason. The tests named here are built
-with the home node's testbench on the default build. A test marked not
+column gives the decision and its reason. HM rows are findings of the home
+node's protocol and pipeline models that changed a rule (*Home node protocol
+models* lists every finding), and HS1 is a finding of the system test that
+joins Tresco-AMU and the home node. The tests named here are built
+with the home node's testbench. A test marked not
 written yet does not exist, and its rule is already in the home node
 interface specification. Rows that name a model rely on the home node's
 protocol or pipeline model under ``make model``.
@@ -832,3 +835,81 @@ protocol or pipeline model under ``make model``.
      - Not written yet: a Shared holder that answers SnpUnique with
        SnpRespData, checking PROTOCOL, the Grant data and the end of the
        transaction.
+   * - HM1
+     - A ReadOnce transaction ends with its Grant, and the next transaction
+       of the line snoops the same node while that Grant is still on its
+       way. A rule of no snoop before the GrantAck that covered every Grant
+       would make that GrantAck-less Grant block the line for ever.
+     - medium
+     - The rule covers only acknowledged Grants. A requester answers a
+       snoop that overtakes its ReadOnce Grant as for a line it does not
+       hold.
+     - ``hn_model_grant_ack_holds_line``. ``make model`` (protocol model).
+   * - HM3
+     - ReadShared or ReadOnce on owner AMU leave the AMU in the entry after
+       it answered Invalid (HR1). A later snoop of the line can reach the
+       AMU while its own ReadUnique of the line is outstanding or Retried,
+       and the AMU's specification counts that as a protocol error.
+     - low
+     - None in the home node, which cannot drop the AMU without an update
+       that depends on the answer. The AMU answers the snoop as a miss and
+       nothing is lost. The Tresco-AMU home port section of the home node
+       specification says that the AMU's PROTOCOL bit can be set this way,
+       and the system test accepts it.
+     - ``hn_model_stale_amu_snoop``. ``make model`` (protocol model).
+   * - HM6
+     - An update queued in S4 in the cycle before another lookup of the set
+       reads the bank is still in the write queue at that read and is
+       written after it. The architecture's rule takes only updates made
+       after the read, so the lookup would decide on the old set.
+     - high
+     - A lookup takes the newest update of its set that is still queued,
+       whenever it was made, then one written since its read. A lookup of
+       the set in S2 holds a new lookup of the same set at S1 for a cycle.
+     - ``hn_set_spacing`` (spacing 4 with the bank otherwise idle),
+       ``hn_sf_unit``. ``make model`` (pipeline model).
+   * - HM7
+     - The BI tracker of L ends in the H1 cycle of a request to L, and S4
+       takes the freed BI tracker for another victim in the H2 cycle. A
+       request that linked to its recorded tail would chain behind a
+       tracker of another line.
+     - high
+     - H2 links only to a tail that is still allocated and not ending. A
+       tail that ended in the H1 cycle leaves the line free and the request
+       starts itself.
+     - ``hn_model_bi_reuse_under_chain``. ``make model`` (pipeline model).
+   * - HM8
+     - A lookup decides to wait for a way in the cycle in which the last
+       tracker of its set ends. That end finds the waiting queue empty, and
+       the lookup waits for an end that never comes.
+     - high
+     - The end's wake is registered and reaches the queue after the push,
+       so it wakes that lookup if no older one waits.
+     - ``hn_model_wake_in_end_cycle``. ``make model`` (pipeline model).
+   * - HM9
+     - Every tracker works on L0 and the set holds L1 with no transaction.
+       The architecture counts the line in H1 in the victim check, so a
+       miss of L0 waits because a request to L1 is in H1. That request is
+       Retried, no tracker of the set is left to end, and L0 waits for
+       good.
+     - high
+     - The victim check covers the trackers' lines and the line in H2. A
+       request in H1 for the victim chains behind its BI tracker through
+       the H1 compare.
+     - ``hn_model_victim_in_h1_retried``. ``make model`` (pipeline model).
+   * - HS1
+     - The AMU's WriteBack of L waits at the home node behind other
+       requests. A core's ReadShared snoops the AMU, which answers
+       SnpRespData as for a line being given back, and the filter lists the
+       AMU as Shared (HR1). A later SnpUnique reaches the AMU before its
+       WbAck, the AMU again answers SnpRespData, and the home node flags
+       SnpRespData from a node found Shared as PROTOCOL.
+     - medium
+     - None yet. Data stays correct, because the data is ignored and memory
+       already holds it. Either the home node accepts SnpRespData from a
+       node found Shared when the node answers state Invalid, or the AMU
+       answers SnpResp once a snoop has taken its WriteBack's data. The
+       choice changes one block's specification and is left to the
+       customer.
+     - ``sys_shared_lines`` on the system test's evict build, a known
+       issue.
