@@ -21,6 +21,7 @@ YOSYS ?= yosys
 
 RTL_LIST := $(BUILD_DIR)/rtl.f
 HN_RTL_LIST := $(BUILD_DIR)/hn_rtl.f
+SYS_RTL_LIST := $(BUILD_DIR)/sys_rtl.f
 
 # Home node builds covered by lint, elab and test. The small build forces
 # back-invalidations, Retries and full pools.
@@ -49,7 +50,7 @@ $(VERILATOR) $(SIM_FLAGS) --top-module $(2) $(3) -Mdir $(1) > $(1).log 2>&1 || \
 $(MAKE) --no-print-directory -C $(1) -f V$(2).mk >> $(1).log 2>&1 || { tail -40 $(1).log; exit 1; }
 endef
 
-.PHONY: all lint hn-lint elab test hn-test test-one sim unit coverage model formal mutants synth synth-sync pnr
+.PHONY: all lint hn-lint elab test hn-test sys-test test-one sim unit coverage model formal mutants synth synth-sync pnr
 .PHONY: pnr-unit
 .PHONY: pnr-report gls-synth gls gls-rtl clean
 all: lint test elab
@@ -61,6 +62,12 @@ $(RTL_LIST): rtl/amu.f FORCE
 	@cmp -s $@.tmp $@ || mv $@.tmp $@
 	@rm -f $@.tmp
 FORCE:
+
+# Both blocks for the system test, each shared file once.
+$(SYS_RTL_LIST): $(RTL_LIST) $(HN_RTL_LIST)
+	@cat $(RTL_LIST) $(HN_RTL_LIST) | awk '!seen[$$0]++' > $@.tmp
+	@cmp -s $@.tmp $@ || mv $@.tmp $@
+	@rm -f $@.tmp
 
 # The home node's own file list, rewritten the same way.
 $(HN_RTL_LIST): rtl/amu_hn.f FORCE
@@ -140,12 +147,25 @@ SIM_BINS := $(foreach b,$(SIM_BUILDS),$(BUILD_DIR)/sim_$(b)/Vamu_tb)
 SIM_DEPS := $(RTL_LIST) $(filter-out $(RTL_DIR)/amu_hn_%,$(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh)) \
   $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/tb.f $(BUILD_DIR)/flags
 
-# The home node's bench carries no coverage counters yet.
+# The home node's benches carry no coverage counters yet. Its top-level bench
+# compiles a file per module through ccache where the machine has it, so a
+# mutant's build recompiles only the modules that its fault changes.
 HN_SIM_FLAGS := $(filter-out --coverage-line --coverage-user $(filter %.vlt,$(COV_FLAGS)),$(SIM_FLAGS))
+HN_CACHED_FLAGS := $(filter-out --output-groups 2,$(HN_SIM_FLAGS))
+OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
 HN_SIM_BUILDS := $(sort $(shell awk '!/^[[:space:]]*(#|$$)/ { print $$2 }' dv/hn_tests.list 2>/dev/null))
 HN_SIM_BINS := $(foreach b,$(HN_SIM_BUILDS),$(BUILD_DIR)/hn_sim_$(b)/Vamu_hn_tb)
 HN_SIM_DEPS := $(HN_RTL_LIST) $(wildcard $(RTL_DIR)/amu_hn_*.sv $(RTL_DIR)/amu_ram_*.sv $(RTL_DIR)/*.svh) \
   $(wildcard dv/hn_tb/*.sv dv/hn_tb/*.svh) dv/hn_tb.f
+# The system test joins both blocks. Its evict build gives the AMU 16 lines, so
+# its evictor runs against the home node.
+SYS_PARAMS_default :=
+SYS_PARAMS_evict := -GAMU_LINES=16 -GAMU_EVICT_LOW_WATER=6
+SYS_SIM_BUILDS := $(sort $(shell awk '!/^[[:space:]]*(#|$$)/ { print $$2 }' dv/sys_tests.list 2>/dev/null))
+SYS_SIM_BINS := $(foreach b,$(SYS_SIM_BUILDS),$(BUILD_DIR)/sys_sim_$(b)/Vamu_sys_tb)
+SYS_SIM_DEPS := $(SYS_RTL_LIST) $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh dv/sys_tb/*.sv dv/sys_tb/*.svh) dv/sys_tb.f
+
 HN_UNIT_BINS := $(BUILD_DIR)/hn_sf_unit/Vamu_hn_sf_tb $(BUILD_DIR)/hn_periph_unit/Vamu_hn_periph_tb \
   $(BUILD_DIR)/hn_tracker_unit/Vamu_hn_tracker_tb
 
@@ -165,12 +185,23 @@ $(VERILATOR) $(HN_SIM_FLAGS) --top-module $(2) $(3) -Mdir $(1) > $(1).log 2>&1 |
 $(MAKE) --no-print-directory -C $(1) -f V$(2).mk >> $(1).log 2>&1 || { tail -40 $(1).log; exit 1; }
 endef
 
+define hn_verilate_cached
+$(VERILATOR) $(HN_CACHED_FLAGS) --top-module $(2) $(3) -Mdir $(1) > $(1).log 2>&1 || \
+  { tail -40 $(1).log; exit 1; }
+$(MAKE) --no-print-directory -C $(1) -f V$(2).mk OBJCACHE=$(OBJCACHE) >> $(1).log 2>&1 || \
+  { tail -40 $(1).log; exit 1; }
+endef
+
 $(BUILD_DIR)/hn_sim_%/Vamu_hn_tb: $(HN_SIM_DEPS)
-	$(call hn_verilate,$(BUILD_DIR)/hn_sim_$*,amu_hn_tb,-I$(RTL_DIR) -Idv/hn_tb -f $(HN_RTL_LIST) -f dv/hn_tb.f \
+	$(call hn_verilate_cached,$(BUILD_DIR)/hn_sim_$*,amu_hn_tb,-I$(RTL_DIR) -Idv/hn_tb -f $(HN_RTL_LIST) -f dv/hn_tb.f \
 	  $(HN_PARAMS_$*))
 
 $(BUILD_DIR)/hn_sf_unit/Vamu_hn_sf_tb: $(HN_RTL_LIST) $(HN_SIM_DEPS) $(wildcard dv/unit/hn_sf/*.sv) dv/unit/hn_sf/tb.f
 	$(call hn_verilate,$(BUILD_DIR)/hn_sf_unit,amu_hn_sf_tb,-I$(RTL_DIR) -f $(HN_RTL_LIST) -f dv/unit/hn_sf/tb.f)
+
+$(BUILD_DIR)/sys_sim_%/Vamu_sys_tb: $(SYS_SIM_DEPS)
+	$(call hn_verilate,$(BUILD_DIR)/sys_sim_$*,amu_sys_tb,-I$(RTL_DIR) -Idv/sys_tb -f $(SYS_RTL_LIST) -f dv/sys_tb.f \
+	  $(SYS_PARAMS_$*))
 
 # The tracker bench brings its own model of amu_hn_flow, so it takes its own
 # file list, rewritten like the others.
@@ -208,11 +239,16 @@ unit:
 # Runs every line of dv/tests.list and the unit benches. Tests named in
 # dv/known_issues.list may fail without failing the target.
 test:
-	@$(MAKE) --no-print-directory -j $(JOBS) $(SIM_BINS) $(UNIT_BINS) $(HN_SIM_BINS) $(HN_UNIT_BINS)
+	@$(MAKE) --no-print-directory -j $(JOBS) $(SIM_BINS) $(UNIT_BINS) $(HN_SIM_BINS) $(HN_UNIT_BINS) $(SYS_SIM_BINS)
 	@status=0; \
 	scripts/run_tests.sh $(BUILD_DIR) $(JOBS) || status=1; \
 	TEST_SET=hn scripts/run_tests.sh $(BUILD_DIR) $(JOBS) || status=1; \
+	TEST_SET=sys scripts/run_tests.sh $(BUILD_DIR) $(JOBS) || status=1; \
 	exit $$status
+
+sys-test:
+	@$(MAKE) --no-print-directory -j $(JOBS) $(SYS_SIM_BINS)
+	@TEST_SET=sys scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
 
 hn-test:
 	@$(MAKE) --no-print-directory -j $(JOBS) $(HN_SIM_BINS) $(HN_UNIT_BINS)

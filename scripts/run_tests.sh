@@ -7,12 +7,17 @@ set -uo pipefail
 build_dir=$1
 jobs=$2
 only=${3:-}
-# TEST_SET=hn runs the home node's list on its own bench, without coverage data.
+# TEST_SET=hn runs the home node's list on its own bench, and TEST_SET=sys the
+# system test of both blocks, neither with coverage data.
 test_set=${TEST_SET:-amu}
 if [ "$test_set" = hn ]; then
   test_list=dv/hn_tests.list
   log_dir=$build_dir/hn_tests
   cov_dir=$build_dir/hn_coverage/data
+elif [ "$test_set" = sys ]; then
+  test_list=dv/sys_tests.list
+  log_dir=$build_dir/sys_tests
+  cov_dir=$build_dir/sys_coverage/data
 else
   test_list=dv/tests.list
   log_dir=$build_dir/tests
@@ -30,6 +35,9 @@ run_one() {
   local args=(+TEST="$name" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
   if [ "$test_set" = hn ]; then
     bin=$build_dir/hn_sim_$build/Vamu_hn_tb
+    cov=
+  elif [ "$test_set" = sys ]; then
+    bin=$build_dir/sys_sim_$build/Vamu_sys_tb
     cov=
   fi
   if [[ $name == hn_*_unit ]]; then
@@ -69,7 +77,7 @@ export log_dir build_dir cov_dir test_set
     echo "hn_periph_unit unit 1"
     echo "hn_periph_unit unit 2"
     echo "hn_tracker_unit unit 1"
-  else
+  elif [ "$test_set" = amu ]; then
     echo "exec_unit unit 1"
     echo "exec_unit unit 2"
     echo "exec_unit_macro unit 1"
