@@ -51,7 +51,7 @@ $(MAKE) --no-print-directory -C $(1) -f V$(2).mk >> $(1).log 2>&1 || { tail -40 
 endef
 
 .PHONY: all lint hn-lint elab test hn-test sys-test test-one sim unit coverage model formal mutants synth synth-sync pnr
-.PHONY: pnr-unit
+.PHONY: pnr-unit hn-synth
 .PHONY: pnr-report gls-synth gls gls-rtl clean
 all: lint test elab
 
@@ -368,6 +368,14 @@ UNIT_FLOW = $(FLOW_MAKE) WORK_HOME=$(PNR_WORK)/$(UNIT) DESIGN_NAME=amu_$(UNIT) \
 synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl
+
+# The home node at full size, from its own config and SDC.
+HN_SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/hn_config.mk \
+  WORK_HOME=$(CURDIR)/$(BUILD_DIR)/hn_flow
+
+hn-synth:
+	$(HN_SYNTH_FLOW) synth
+	$(HN_SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/hn_sta_synth.tcl
 
 # The sync engine alone at full size, from the same config and SDC, for its area.
 synth-sync:

@@ -33,7 +33,9 @@ module amu_hn_flow_fanout
   logic                         victim_start;
   snoop_params_t                result_params;
   snoop_params_t                victim_params;
-  snoop_params_t                snoop_q       [TRACKERS];
+  // Packed, so that synthesis keeps it in flops. As an array it is inferred
+  // as a memory over the flow's 4,096-bit limit outside the RAM wrappers.
+  snoop_params_t [TRACKERS-1:0] snoop_q;
   logic                         direct_valid;
   index_t                       direct_index;
   logic          [TRACKERS-1:0] defer;

@@ -1,9 +1,14 @@
 # Tresco-AMU
 
-Tresco-AMU is a far-atomics and synchronization unit for one home slice of a coherent mesh. Cores send
-it integer and FP atomics, barrier arrivals and waits over a credited request port. It holds the lines it
-works on Unique in its own 16 KB line store, obtains and returns ownership from the home directory over a
-second port, answers on a credited response port, and gates the clock of every unit that has no work.
+This repository holds two blocks for one home slice of a coherent server mesh. Tresco-AMU is a
+far-atomics and synchronization unit: cores send it integer and FP atomics, barrier arrivals and waits,
+and it performs them on lines it holds Unique in its own 16 KB line store. The home node is the slice's
+point of coherence: it orders the requests to each line, keeps a snoop filter of the lines' holders,
+snoops them and moves line data between the requesters and memory. Each block has its own top level,
+file list, specification and tests, and each can be used without the other. They share only the RAM
+wrappers, the reset synchronizer and the assertion macros.
+
+## Tresco-AMU
 
 ```
  request port ──► amu_ports ──► amu_ingress ──► amu_line_dir + amu_line_chain
@@ -21,8 +26,6 @@ second port, answers on a credited response port, and gates the clock of every u
            amu_power_ctrl ──► one amu_clock_gate per unit
 ```
 
-## Features
-
 | feature | state |
 |---|---|
 | Integer atomics (swap, CAS, add, and, or, xor, signed and unsigned min and max, 32 and 64 bits) | built and tested at the top level |
@@ -37,13 +40,72 @@ second port, answers on a credited response port, and gates the clock of every u
 FP_EN and SYNC_EN default to 1. Each can be set to 0, and then its opcodes are answered ERR_UNSUPPORTED.
 Lint, elaboration and the test list cover all four builds.
 
-## Release state
+Tresco-AMU is at release 1.0: every feature above, no failing test, no known data corruption or hang,
+and every check of the release passed. Its misses stand in the known issues with their figures.
 
-This tree is release 1.0. It holds every feature in the table above, no test fails, no data
-corruption or hang is known, and every check of the release passes (the table at the end of Measured
-results). The targets it misses stand in the known issues below with their figures: the hit latency in
-a run of 8 or more hits behind a waiting table op, and the areas of the sync engine and the line
-directory.
+| target | required | measured | make target |
+|---|---|---|---|
+| line-store hit, request to response | at most 6 cycles | 6 cycles for every opcode; 9 to 13 in a run of 8 or more hits behind a waiting table op (known issue) | `make test` |
+| same-line stream after the first fill | 1 per cycle | 1.000 | `make test` |
+| distinct cold lines, home at 60 cycles | 0.5 per cycle | 0.519 | `make test` |
+| clock enables with no traffic | under 5 % of flop-cycles | 1.025 % | `make test` |
+| snoop to answer | the stated 25 cycles | 19 worst | `make test` |
+| line and branch coverage of the AMU's RTL | 90 % | 100 % and 100 %, 140 of 140 cover points | `make coverage` |
+| port properties, bounded proofs | pass | 9 tasks pass | `make formal` |
+| deliberate test bugs | caught or proved equivalent | 28 caught, 3 equivalent, none waived | `make mutants` |
+| clock, full size before placement | 533 MHz, 94 ps kept | worst +97.0 ps | `make synth` |
+| layout, unit by unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | 7 of 7 blocks pass | `make pnr` |
+
+*Tresco-AMU results* gives every figure with its test, and the synthesis, layout, gate-level and
+protocol-model runs in full.
+
+## Home node
+
+```
+ REQ ─┐                                                    ┌─► SNP
+ WB  ─┼─► amu_hn_ports ─► amu_hn_ingress ─► amu_hn_tracker ─┼─► GNT
+ SRSP─┘   (credits,        (decode, alloc,   (records, CAM,   └─► RSP
+          front FIFOs)      Retry, reserve)   chains, flows)
+                                   │              ▲   │
+                                   ▼              │   ▼
+                              amu_hn_sf ──────────┘  amu_hn_snoop (fan-out, answers)
+                     (8 banks, lookup pipeline,       amu_hn_data (line buffers, merge)
+                      write queues, victim pick)      amu_hn_mem ──► MRD, MWR / ◄── MRSP
+   APB4 ──► amu_hn_regs ──► irq_o
+```
+
+| feature | state |
+|---|---|
+| Credited mesh channels (REQ, WB, SRSP in; SNP, GNT, RSP out) and memory channels (MRD, MWR out; MRSP in), link-up after the filter sweep | built and tested at the top level |
+| Snoop filter of 2,048 sets of 8 ways in 8 banks, precise holders up to 4 and coarse groups of 8 nodes beyond, not-recently-used replacement with back-invalidation of the victim | built, unit bench, tested at the top level |
+| ReadShared, ReadUnique, ReadOnce, WriteUnique with its byte merge, WriteBack (owner and stale), Evict, in every filter state | built and tested at the top level |
+| Per-line chains in order of acceptance, 64 REQ, 16 WB and 8 back-invalidation trackers, Retry with the reservation queue and its time-out | built and tested at the top level |
+| 64 write slots, memory read and write errors, decode and node errors, flits without a credit, protocol errors | built and tested at the top level |
+| APB4 registers: identification and sizes, NODE_MASK, RESERVE_TIMEOUT, error status, first-error capture, interrupt, six counters | built, unit bench, tested at the top level |
+| Tresco-AMU on the home port by wiring alone | specified; the system test that joins the two blocks is not finished (known issues) |
+
+The home node is new and is not yet at a release: its coverage, proofs, layout and full-size timing
+closure are still to come (known issues).
+
+| target | required | measured | make target |
+|---|---|---|---|
+| REQ to MRD on a filter miss | at most 8 cycles | 7 | `make test` |
+| MRSP to GNT | at most 4 cycles | 3 | `make test` |
+| SnpRespData to GNT | at most 4 cycles | 4 | `make test` |
+| GrantAck to the next chained request's first SNP or MRD | at most 8 cycles | 7 | `make test` |
+| ReadUnique to distinct lines with free ways, memory at 60 cycles | 0.75 per cycle | 0.801 | `make test` |
+| ReadUnique and WriteBack at once | 0.4 each per cycle | 0.402 and 0.450 | `make test` |
+| ReadUnique with the filter full | 0.4 per cycle | 0.493 | `make test` |
+| snoop fan-out | 1 SNP per cycle | 1.000 | `make test` |
+| clock, full size before placement | 533 MHz, 94 ps kept | -411.6 ps worst, 5,965 endpoints under 94 ps (known issue), on the RTL before the snoop parameters of the fan-out were packed into flops, with the flow's memory limit raised | `make hn-synth` |
+
+The system test runs the AMU's cold-line stream through a small home node (8 REQ trackers, 2
+back-invalidation trackers, 32 filter entries) at 0.084 atomics per cycle, beside 0.519 against the
+AMU's own home model, because nearly every request is Retried or back-invalidates (`make test`,
+`sys_cold_lines`). No target is stated for it.
+
+*Home node results* gives the test list, the unit benches, the deliberate test bugs and the synthesis
+run in full.
 
 ## Build and test
 
@@ -55,259 +117,51 @@ make lint test elab coverage formal mutants
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the four FP_EN/SYNC_EN builds; waivers with reasons in `lint/waivers.vlt` |
-| `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | the tests of `dv/tests.list` on five builds (`default`, `small`, `nofp`, `nosync`, `base`) and the unit benches of the execute pipeline and the FP adder, with assertions on |
-| `make coverage` | runs the test list and checks line and branch coverage of `rtl/` and the cover points, from the data files the test binaries leave (exclusions with reasons in `dv/coverage/exclusions.txt`) |
-| `make formal` | SymbiYosys bounded proofs of the four port properties on the least build, both features on (`formal/`, described in `doc/formal.rst`) |
-| `make mutants` | runs the deliberate test bugs of `dv/mutants.tsv`, each on a copy of `rtl/`, and proves the rows marked equivalent again with eqy |
-| `make model` | rumur protocol and pipeline models in `model/` (outside CI) |
-| `make synth` | OpenROAD flow synthesis for ASAP7 at full size and a slow-corner timing report by unit (outside CI) |
-| `make synth-sync` | the same for the sync engine alone (outside CI) |
-| `make pnr` | the OpenROAD flow to routing, unit by unit at reduced sizes, and the table of its results (outside CI) |
-| `make gls` | one top-level test on the synthesized netlist at the reduced sizes in Icarus, from unknown initial values (outside CI) |
-| `make gls-rtl` | the same gate-level bench on the RTL in Verilator (outside CI) |
+| `make lint` | Verilator `-Wall` and slang on the AMU's four FP_EN/SYNC_EN builds and the home node's default and small builds; waivers with reasons in `lint/waivers.vlt` and `lint/hn_waivers.vlt` |
+| `make elab` | Yosys reads each of those builds and fails on a latch, loop, undriven or multiply driven net |
+| `make test` | the AMU's tests of `dv/tests.list` on five builds and its unit benches, the home node's tests of `dv/hn_tests.list` on two builds and its unit benches, and the system test of `dv/sys_tests.list`, all with assertions on |
+| `make coverage` | line, branch and cover-point coverage of the AMU's RTL from the AMU's test runs (exclusions with reasons in `dv/coverage/exclusions.txt`) |
+| `make formal` | SymbiYosys bounded proofs of the AMU's four port properties (`formal/`) |
+| `make mutants` | the deliberate test bugs of `dv/mutants.tsv` for both blocks, each on a copy of `rtl/`, and the rows marked equivalent proved again with eqy |
+| `make hn-test`, `make sys-test` | the home node's list or the system test alone |
+| `make model` | the rumur protocol and pipeline models of both blocks in `model/` (outside CI) |
+| `make synth`, `make hn-synth` | OpenROAD flow synthesis for ASAP7 at full size with a slow-corner timing report by unit (outside CI) |
+| `make pnr` | the AMU laid out unit by unit at reduced sizes (outside CI) |
+| `make gls`, `make gls-rtl` | the AMU's gate-level bench on the netlist in Icarus, and on the RTL (outside CI) |
 
-The FP vectors in `dv/tests/cases/` are generated by `dv/gen_fp_vectors.py` with softfloatpy, and
-`dv/tb/amu_tb_flops.svh` by `scripts/flop_count.py` with Yosys. Neither generator runs in CI.
+`.ci/run` installs what it needs and runs the test command on a clean clone with an empty HOME. Every
+parallel step takes its job count from the cores the machine has. Its run times are in *Tresco-AMU
+results*, section Continuous integration.
 
-`.ci/run` installs what it needs and runs the test command on a clean clone with an empty HOME.
-Every parallel step takes its job count from the cores the machine has (`nproc`): the simulation
-builds share one pool of that many compile jobs, the tests and the mutant rows run that many at once,
-and each proof task is a sby run of its own, that many at a time. The targets run one after another,
-so the proofs never share the machine with builds, tests or mutants. Both runs below were of this
-tree's RTL and tests, on clean clones with an empty HOME, and both passed with 204 test runs passed and
-none failed, coverage as below, and all 31 mutants caught or proved equivalent.
+## Documents
 
-| run | other work on the machine | formal | total |
-|---|---|---|---|
-| eight cores (`nproc` gives 8) | a layout on four cores throughout, and the two-core run's mutants for the first 12 minutes | 371 s | 27 min 54 s |
-| held to two cores (`taskset -c 0,1`, so `nproc` gives 2) | a layout on four other cores throughout, and the eight-core run for the last 12 minutes | 814 s | 78 min 9 s |
-
-Neither run had the machine to itself, so both times are upper bounds for a machine of that size.
-
-The 31 rows of `dv/mutants.tsv` fall on 26 lines of control logic (state, handshakes, enables,
-pointers, counters and selects) and on 5 lines of datapath (M07, M08, M15, M26 and M27).
-
-## Measured results
-
-Figures from `make test`, default build, home latency 60 cycles.
-
-| target | required | measured | test |
-|---|---|---|---|
-| line-store hit, request to response | at most 6 cycles | 6 cycles for every opcode, also after 40 and 1,000 idle cycles with every gate closed, and with FP adds to other lines waiting at issue | `hit_latency_opcodes`, `hit_latency_idle`, `hit_latency_fp_background` |
-| line-store hit, in a run of hits on consecutive cycles while a table op of another line waits in P2 | at most 6 cycles | 6 cycles for the first 7 hits, then 9, 10, 11, 12 and 13 for the 8th to 12th (missed, see the known issues) | `hit_run_behind_table_op` |
-| same-line stream after the first fill | 1 per cycle | 1.000 per cycle over 1,000 ops | `same_line_stream` |
-| FP adds to one lane | 1 per 3 cycles | 0.333 per cycle, FP32 and BF16 | `same_line_fp_lanes` |
-| FP adds to other lanes of one word, over the words of one line, and beside integer ops | 1 per cycle | 1.000 per cycle in each stream | `same_line_fp_lanes` |
-| distinct cold lines | 0.5 per cycle | 0.519 per cycle over 2,304 ops (0.515 after the first 256), no pick dropped in P2 | `cold_line_stream` |
-| arrivals to one barrier | 1 per cycle | 1.000 per cycle over 1,024 arrivals | `barrier_arrival_rate` |
-| clock enables with no traffic | under 5 % of flop-cycles | 1.025 % with nothing held, and the same with 96 waits parked on 32 keys and 48 lines held | `idle_power` |
-| snoop answered, snoop to answer on the ports | the stated 25 cycles | 17 cycles worst in a random snoop stream, 19 with four snoops and eight fills competing, 18 against queued GrantAcks, 13 during a drain or an eviction stream, 12 with dirty snoops arriving behind a clean one, 13 at the forward-progress count's boundary, 5 against evictions placed by cycle | `snoop_bound`, `close_snoop_contended`, `snoop_grantack_contention`, `snoop_during_drain`, `snoop_answer_order`, `snoop_progress_boundary`, `snoop_meets_eviction_placed` |
-
-`make coverage` merges the data of every run of the test list over the five builds and the unit
-benches. A point of `rtl/` counts as hit when any instance in any build hits it. Assertion code is
-left out, and no other point is excluded. Verilator counts a line point for each block of statements,
-not for each source line.
-
-| measure | required | measured (`make coverage`) |
-|---|---|---|
-| line points of `rtl/` | 90 % | 100 % (424 of 424) |
-| branch points of `rtl/` | 90 % | 100 % (668 of 668) |
-| cover points of the test plan and the RTL | every one hit | 140 of 140 |
-
-Every unit is at 100 % of its line and branch points. The last branch to be hit, a register read of a
-barrier number past BARRIERS, is reached since the small build has 16 barriers.
-
-`make formal` proves, on the least build (8 lines, 8 entries, 2 fetch slots, 2 writeback ids, 2 fill
-buffers, 2 barriers, 2 keys, both features on), that no response is lost or duplicated (depth 16), that
-same-source, same-address order holds (depth 30), that the home sees no line given back or changed that
-it did not grant (depth 30), and that a snoop to a Filling line (depth 40) or a held line (depth 46) is
-answered within 25 cycles. Each is a bounded proof, and `doc/formal.rst` gives why each depth reaches
-the case and what the proofs leave out. Each task is a sby run of its own with a time-out of
-1,800 s. In the CI run held to two cores the target took 814 s, and its longest task (`snoop_held`)
-385 s, under half its time-out. The same four properties run as concurrent assertions in every top-level test.
-
-Every check of the release, on this tree:
-
-| target | required | result |
-|---|---|---|
-| `make lint` | Verilator `-Wall` and slang with no warning on the four builds | pass |
-| `make test` | every test of the list and every unit bench passes | 204 passed, 0 failed |
-| `make elab` | no latch, loop, undriven or multiply driven net | pass |
-| `make coverage` | 90 % of lines and branches of `rtl/`, every cover point | 100 %, 100 %, 140 of 140 |
-| `make formal` | the four port properties at small sizes | 9 bounded tasks pass |
-| `make mutants` | every row caught or proved equivalent, at most two waived | 28 caught, 3 proved equivalent, none waived |
-| `make synth` | no negative setup slack at full size, and 94 ps kept at every endpoint | worst +97.0 ps |
-| `make pnr` | every unit routed with no DRC violation and no negative setup or hold slack at WC and BC | 7 of 7 blocks pass |
-| `make gls` | one top-level test on the netlist from unknown state, every control output known | pass |
-| `make model` | both models without error within five minutes | pass |
-
-## Synthesis
-
-`make synth` (ASAP7, default sizes, FP_EN and SYNC_EN 1, hierarchical synthesis, slow corner, before
-placement and with ideal clocks) gives 291,157 cells and 28 register-file macros. Flops are counted
-from the Yosys elaboration by `scripts/flop_count.py`, with the RAM macros left out. We keep 94 ps (5 %
-of the period) of setup slack at every endpoint as the allowance for clock skew and wire delay, since
-the full-size design is not laid out here. Every endpoint keeps it, the worst at +97.0 ps.
-
-| unit | instance | cells | macros | flops | worst setup slack (ps) | worst path, start to end |
-|---|---|---|---|---|---|---|
-| line directory, chains and snoop trackers | `u_line_dir` | 172,549 | 4 | 19,526 | 309.6 | `u_line_chain` FP add hazard slot to an issue pick round-robin bit |
-| sync engine | `g_sync` | 33,493 | 0 | 3,685 | 584.3 | monitor pick pointer to a keyed-line flag |
-| request table and responses | `u_req_table` | 30,806 | 5 | 4,248 | 604.8 | `u_line_dir` head entry to the E1 entry register |
-| coherent requester | `u_coh_req` | 29,041 | 3 | 8,701 | 203.0 | `u_line_dir` snoop tracker phase to the GrantAck queue count |
-| execute pipeline and FP adder | `u_exec` | 11,835 | 0 | 987 | 456.5 | monitor event register to a completion register |
-| ingress FIFO and decode | `u_ingress` | 8,366 | 0 | 1,403 | 696.2 | `u_line_dir` I2 slot to an ingress FIFO entry |
-| ports (always on) | `u_ports` | 2,230 | 0 | 314 | 97.0 | `u_line_dir` snoop tracker phase to the SRSP credit counter |
-| line store | `u_line_store` | 1,752 | 16 | 8 | 445.6 | `u_exec` E5 register to a macro write mask pin |
-| top level | `(top)` | 938 | 0 | 1 | 793.7 | `apb_paddr_i` to `apb_prdata_o` |
-| registers | `u_regs` | 62 | 0 | 69 | 1060.0 | `apb_paddr_i` to the error capture register |
-| power control (always on) | `u_power_ctrl` | 48 | 0 | 48 | 1043.0 | barrier wake flag to a quiet counter |
-| APB port (always on) | `u_apb_port` | 34 | 0 | 34 | 1132.9 | `apb_paddr_i` to the read data register |
-| reset synchronizer (always on) | `u_reset_sync` | 3 | 0 | 3 | 1716.2 | its own release flop |
-| total | | 291,157 | 28 | 39,027 | | |
-
-`syn/sta_synth.tcl` writes the worst path of each unit, by its start and end point, to
-`synth_sta_units.rpt`. Before this margin work the worst endpoints were a request credit counter
-in `u_ports` (+6.5 ps), the eviction queue counters in `u_coh_req` (+21.5 ps) and the line store's
-write enables (+34.9 ps). The request credit now returns from a register of the ingress pop, the
-eviction request is registered between the line directory and the coherent requester, a miss drives
-its fetch address whatever the allocation decides, the request table's links are decided from flops,
-E5 drives a write enable per bank, the snoop trackers read a released line's chain from flops, and the
-evictor compares the snoop's pinned slot with its candidate at the end of its check. The design notes
-and the review table (DR42 to DR44) give each change. The FP adder's stages and the execute loop sit in
-`u_exec`. The sync engine alone is 35,654 cells (`make synth-sync`, before the closure changes). The
-design notes give the cells of the line directory, the coherent requester and the sync engine by
-structure.
-
-## Protocol models
-
-`make model` runs both rumur models and prints each one's states and run time. It needs Debian's
-`rumur` package, which `make model` does not install. In the last run (`taskset -c 0-3 make model`, 4
-threads on four cores shared with test builds, load about 8) both finished with no error: the protocol
-model with 2,850,176 states in 68 s and the pipeline model with 324,170 states in 237 s, inside the
-five-minute limit. The pipeline model gives up a snooped line in the cycle after its answer, as the RTL does from
-the snoop tracker's SENT phase, lets a fast-path hit take E1 from an op in P2 that is not firm, with at
-most 7 yields in a row for an op of its own line, and sends an eviction a cycle after its line turns
-Evicting, from the eviction request register. It leaves out input values that change nothing and
-keeps one state of each pair that differs only by a shift of values and sequence numbers. Deliberate
-bugs applied to scratch copies were reported: in the release, in the yield (a forced op or fill head
-that yields, a yield while a snooped line waits for the pick, a P2 op replaced after a yield) and in
-the eviction register (a snoop in the send cycle that finds the line not yet Evicting, and an eviction
-taken in the lookup cycle of its line's snoop). Neither model covers the sync engine or power control.
-The section Reductions of *Protocol models* gives the details, and what the pipeline model leaves out.
-
-## Layout
-
-Even at its least sizes the whole top level synthesizes to 56,565 cells (`make gls`, flat), past the
-40,000 that the flow lays out in one piece on these machines. The execute datapath, the 8-entry ingress
-FIFO, the request table's small arrays (kept in flops below 4,096 bits) and the 561-bit flit registers
-do not shrink with the sizes. `make pnr` therefore lays out each unit on its own, from the same `syn/config.mk` and
-`syn/constraints.sdc`, with FP_EN and SYNC_EN at 1 and every datapath at its full width. Each unit takes
-its share of these sizes:
-
-| parameter | default | layout |
-|---|---|---|
-| `LINES` | 256 | 8 |
-| `ENTRIES` | 128 | 8 |
-| `FETCH_SLOTS` | 32 | 2 |
-| `WB_IDS` | 40 | 2 |
-| `EVICT_LOW_WATER` | 40 | 4 |
-| `FILL_BUFS` | 8 | 2 |
-| `BARRIERS` | 64 | 2 |
-| `MONITOR_KEYS` | 32 | 2 |
-
-- The units are synthesized flat. The five always-on units (ports, APB port, registers, power control
-  and reset synchronizer) are laid out together in `syn/amu_always_on.sv`, a block for layout only in
-  which each keeps its own ports.
-- The execute unit and the line store are laid out together in `syn/amu_datapath.sv`, another block for
-  layout only, wired as in the top level, so the macros' write address, write enables and lane mask come
-  from the execute unit's E5 flops on the same clock tree. Laid out alone, the line store drove its
-  macros straight from its ports and missed hold.
-- The glue of `amu_top` itself (clock gates, the drain register and the unit enables) is not laid out.
-- A unit's ports get the top level's port delays, 20 % of the period at most and 5 % at least.
-- Every input of an inner unit (all but the always-on block) is launched in the top level by a flop on
-  the same clock tree, so its minimum input delay is referenced to a clock pin inside the unit, a line
-  store macro's in the datapath block and a flop's elsewhere. The maximum delay stays at the ideal
-  clock edge, on a virtual clock of the same period. The reason is beside the rule in the SDC.
-- The false path on `rst_ni` applies to the top level only, so a unit's reset release is timed.
-- The clock pin sits in the middle of the bottom edge with no other pin within 1 um of it
-  (`syn/io_pins.tcl`), because with pins on neighbouring tracks the router could not keep the M5
-  spacing next to the clock pin's wire.
-- Hold is repaired with 20 ps in hand (`HOLD_SLACK_MARGIN`), because the repair after clock tree
-  synthesis works from estimated wires.
-- The datapath block's core is sized at 30 % utilization, because its eight macros do not tile at 40 %.
-
-A unit passes with every net routed, no router DRC violation, and no negative setup or hold slack at
-the slow (WC) and fast (BC) corner at 1,876 ps. `syn/sta_final.tcl` times both corners on the extracted
-layout, and `scripts/pnr_report.py` collects the figures into `build/pnr_results.md`, failing on a
-missing report or a line it does not understand. Cells after layout include buffers and hold cells and
-leave out tap and filler cells.
-
-Figures from `make pnr` (run as `make pnr-unit UNIT=name` for each unit, one at a time, then
-`make pnr-report`), every unit laid out from the current RTL with the current config and SDC. A second
-`make pnr` of the same RTL, config and SDC gave the same figures for the first six units, apart from
-peak memory. Its run of `coh_req` was still routing when this table was written, so that row is from
-the first run only.
-
-| unit | cells after synthesis | cells + macros after layout | nets routed | DRC | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | area (um2) | utilization (%) | peak memory (GB) | result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| datapath | 10,995 | 12,828 + 8 | 14,258 of 14,258 | 0 | 256.9 / 0.0 | 57.8 / 0.0 | 819.3 / 0.0 | 27.9 / 0.0 | 3,714 | 31.6 | 6.6 | pass |
-| always_on | 3,175 | 5,172 + 0 | 5,877 of 5,877 | 0 | 526.9 / 0.0 | 26.1 / 0.0 | 863.9 / 0.0 | 34.8 / 0.0 | 551 | 54.2 | 2.4 | pass |
-| ingress | 8,376 | 8,598 + 0 | 8,963 of 8,963 | 0 | 548.1 / 0.0 | 86.8 / 0.0 | 927.8 / 0.0 | 49.6 / 0.0 | 1,283 | 41.8 | 3.8 | pass |
-| req_table | 13,201 | 13,263 + 0 | 13,431 of 13,431 | 0 | 573.7 / 0.0 | 73.0 / 0.0 | 840.4 / 0.0 | 38.3 / 0.0 | 1,921 | 41.7 | 5.2 | pass |
-| sync | 1,833 | 2,185 + 0 | 2,287 of 2,287 | 0 | 331.6 / 0.0 | 81.2 / 0.0 | 760.0 / 0.0 | 37.0 / 0.0 | 250 | 44.1 | 1.9 | pass |
-| line_dir | 10,802 | 12,116 + 0 | 12,394 of 12,394 | 0 | 48.5 / 0.0 | 64.0 / 0.0 | 704.8 / 0.0 | 29.1 / 0.0 | 1,570 | 43.6 | 4.8 | pass |
-| coh_req | 13,237 | 16,508 + 1 | 17,898 of 17,898 | 0 | 188.5 / 0.0 | 57.0 / 0.0 | 792.8 / 0.0 | 13.1 / 0.0 | 2,747 | 45.4 | 6.1 | pass |
-
-Slack is given as worst slack and total negative slack.
-
-Every unit passed on the run in the table. Earlier runs failed as follows. The request table left two
-M5 spacing violations between its clock pin and the neighbouring port pins on its first run, and
-routed clean once the clock pin had free tracks beside it. The coherent requester stopped in clock tree
-synthesis at the hold buffer limit on its first run (-151.7 ps on its flit registers, fed from its
-ports), missed hold at the fast corner by 2.3 ps on its second, with the inner-unit input delay rule (a
-register-file read address driven straight from a pointer flop), and passed on its third, with 20 ps of
-hold margin and the current RTL. Before the datapath block, the line store alone missed hold by
-102.6 ps after two attempts, because its macro pins were driven straight from its ports.
-
-## Gate-level run
-
-`make gls` synthesizes the whole top level at the layout sizes (no layout) and runs
-`dv/gls/amu_gls_tb.sv` on the netlist in Icarus, with the ASAP7 cell models and
-`syn/models/fakeregfile_128x64.v`, whose pins match the macro's Liberty view. No flop or RAM word has an
-initial value. The bench has its own home model and reference model, including an FP32 adder written
-from IEEE 754. Its one test covers:
-
-- a miss with a fill, then hits of every integer opcode, each answered within 6 cycles;
-- FP32 adds, and back-to-back ops to one word through the forwarding paths;
-- a snoop of the dirty line, whose data must equal the model's line, and the refetch after it;
-- barrier arrivals up to a completion and past it;
-- an error response, its interrupt and the clearing of its status bit.
-
-It also fails if any valid, credit or link-up output, PREADY, PSLVERR or irq_o is unknown at any cycle
-after reset, or high during reset. `make gls-rtl` runs the same bench on the RTL in Verilator, because
-Icarus cannot read the RTL (it does not take `inside`). Neither target runs in CI.
-
-| target | result |
+| document | file |
 |---|---|
-| `make gls` | pass on the netlist of the current RTL (56,565 cells): 33 requests in 377 cycles, every control output known from the first cycle after reset and low in reset |
-| `make gls-rtl` | pass on the current RTL: the same 33 requests in 377 cycles, on random initial state (seed 1) |
+| Tresco-AMU interface specification | `doc/interface.rst` |
+| Tresco-AMU design notes | `doc/design.rst` |
+| Tresco-AMU results | `doc/amu_results.rst` |
+| Protocol models (the AMU's) | `doc/protocol_models.rst` |
+| Tresco-AMU formal verification | `doc/formal.rst` |
+| Home node interface specification | `doc/hn_interface.rst` |
+| Home node design notes | `doc/hn_design.rst` |
+| Home node protocol models | `doc/hn_protocol_models.rst` |
+| Home node results | `doc/hn_results.rst` |
+| Design review of both blocks | `doc/design_review.rst` |
+
+Register headers: `include/amu_regs.h` and `include/amu_hn_regs.h`.
 
 ## Known issues
 
 Tests listed in `dv/known_issues.list` run in every `make test` and are reported, but do not fail it.
-No test is listed there at present.
+The full list, with figures, is in the two results documents. In short:
 
-| item | reason |
-|---|---|
-| layout | the whole top level is 56,565 cells at its least sizes (`make gls`), so `make pnr` lays it out unit by unit, and every unit passes. The glue of `amu_top` (clock gates, the drain register and the unit enables) is not laid out, and a unit's inputs are timed against the SDC's port delays and the inner-unit rule, not against its real neighbours. The line store alone missed hold after two attempts and is laid out only with the execute unit |
-| sync engine area | 33,493 cells in `make synth` (35,654 alone, `make synth-sync`), against a target of 20,000. The 64 barrier records stay in flops with two read and two write ports, because the op in E2 reads and writes its record in one cycle. The design notes say what moving them to a register file needs |
-| line directory area | 172,549 cells in `make synth`. The tag CAM alone is about 68,000 and the line records most of the rest, since a fully associative search of 256 lines keeps them in flops |
-| snoop bound of 25 cycles | derived in the design notes from the answers ahead of a snoop, and proved only for the snoop windows that fit the formal depths, where two snoops are never outstanding together. The tests saw 19 at most |
-| hit latency behind table ops | a hit takes E1 from a table op in P2, but an op that has given way to 7 hits in a row keeps it, as do fill heads, forced ops, side-chain ops, a pick with a fill or snooped line waiting and a snoop's lookup and classify cycles. A hit that meets such an op joins its chain. In `hit_run_behind_table_op` the first 7 hits of a run on consecutive cycles answer in 6 cycles and the 8th to 12th in 9, 10, 11, 12 and 13 (12 at most on the small build), against the 6-cycle target. The design notes give the rule |
-| cases seen only in part | `request_no_credit` cannot see at the ports whether the ingress FIFO has a free entry, except in the link-up cycle and in a drained unit. `side_chain_meets_p2`, `hit_run_behind_table_op` and `snoop_before_stale_writeback` infer P2 and the evictor's choice from response and port timing, since they see only the ports. `snoop_meets_eviction_placed` starts every round from a reset unit with freshly filled lines, so it does not see an eviction among traffic to other lines, and in none of its rounds is an op performed before the release. In `snoop_before_stale_writeback` the competing requester's write always came before the stale WriteBack was dropped, and only the word it writes tells a refetch from a stale copy. The forward-progress count's boundary is pinned by `snoop_progress_boundary`'s own count from the ports. The reference model's check alone does not see its count moved a cycle, because the unit returns no request credit three cycles after a snoop. `snoop_during_drain` and `snoop_grantack_contention` check the 25-cycle bound and nothing tighter, since the specification states nothing tighter. With a SnpResp held back for queued GrantAcks, or for victim reads, in a copy of the RTL, the test aimed at that case fails on the default build and passes on the small build, where at most 4 GrantAcks queue and victim reads are too sparse to push an answer past 25 cycles. The return of the request credits after link-up is checked only in `reset_first_cycle` |
-| pipeline model blind spots | the pipeline model cannot see the forwarding priority among E3, E4 and E5, nor the rule that no op yields in a snoop's lookup or classify cycle, and it catches a P2 op lost after a yield only through a cover that is then not hit. It takes no eviction in any snoop lookup cycle, where the RTL can evict another line, and of the holds on a SnpResp it models only one competing read grant. These rest on the testbench's forwarding and snoop tests and on the `FirmNotYielded`, `YieldKeepsP2` and `SnoopDataBehindResp` assertions |
-| drain of a few idle lines | the evictor's sweep gives back about one line per 32 cycles when few lines are held (`drain_idle_lines`). No drain time is specified |
-| mutants | none is waived. M28, M34 and M35 are proved equivalent with eqy in every `make mutants` run (`scripts/mutant_eqy.sh`) |
+- AMU: a run of 8 or more hits behind a waiting table op answers in 9 to 13 cycles against 6; the sync
+  engine (33,493 cells against 20,000) and line directory are large; the snoop bound is proved only
+  inside the formal windows.
+- Home node: full-size timing misses 533 MHz; a miss whose set is full checks a single victim way and
+  waits for that way's transaction even when another way's line is free
+  (`hn_model_wake_in_end_cycle`, `hn_model_victim_in_h1_retried`); one mutant row (H09) is not proved
+  equivalent; coverage, proofs, layout and the gate-level run are not done.
+- Both blocks together: with the AMU's evictor running, the home node flags the AMU's second
+  SnpRespData for a line whose WriteBack is waiting as a protocol error (`sys_shared_lines` on the
+  `evict` build); data stays correct.
