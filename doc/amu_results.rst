@@ -6,6 +6,21 @@ These are the figures of Tresco-AMU release 1.0, each from the make target named
 Continuous integration
 ----------------------
 
+``.ci/run`` now runs the test command over both blocks and the system test.
+One run on a clean clone of this tree with an empty HOME, on eight cores and
+with a timing run of the home node beside it for about four minutes, passed in 34 min 31 s, with 201 min 50 s of user and 9 min 9 s of system
+processor time. It ran lint and elab of the six builds, 204 AMU test runs with
+none failed, 91 home node runs passed and 2 failed, 4 system test runs passed
+and 1 failed (the three failures are known issues), coverage as below, formal
+in 367 s, and 61 mutant rows, of which 52 were caught, 6 proved equivalent, 2
+waived and 1 a known issue.
+
+No run on two cores was made of this tree. Its processor time alone, spread
+over two cores, comes to about 105 minutes, over the 100 minutes that a
+two-core machine must stay under, so the home node's additions must be
+balanced against that before the next landing on such a machine. The rest
+of this section gives the runs of the AMU's release tree.
+
 ``.ci/run`` installs what it needs and runs the test command on a clean clone with an empty HOME.
 Every parallel step takes its job count from the cores the machine has (``nproc``): the simulation
 builds share one pool of that many compile jobs, the tests and the mutant rows run that many at once,

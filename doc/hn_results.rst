@@ -131,7 +131,7 @@ with the AMU's rows. Six rows had their test changed after the first run to
 the test aimed at their case (H05, H13, H17, H20, H28 and H29 name a test of
 Retries, chains, read errors, ReadOnce, random traffic and write errors), and
 the first run found that the run script did not read the home node's test logs,
-which was fixed. Results of the last ``make mutants``: 25 caught by their tests, 3 proved equivalent, 2 waived and 1 a known issue, from runs of the rows one by one on this tree.
+which was fixed. Results of the last ``make mutants``: 24 caught by their tests, 3 proved equivalent by eqy, 2 waived and 1 a known issue, in the ``make mutants`` of the ``.ci/run`` on this tree.
 
 - H07, H10 and H23 are proved equivalent by eqy in every run
   (``scripts/mutant_eqy.sh``), each at reduced sizes given in its row.
@@ -156,12 +156,11 @@ Synthesis
 (``syn/hn_config.mk``, ``syn/hn_constraints.sdc``, hierarchical synthesis as
 for the AMU) and times it at the slow corner with ideal clocks before
 placement (``syn/hn_sta_synth.tcl``). The target is 94 ps of setup slack at
-every endpoint at 1,876 ps. The run below was made on the RTL before the
-fan-out's snoop parameters were packed, when Yosys inferred them as a 6,272-bit
-memory that the flow refuses, so it raised the flow's memory limit
-(``SYNTH_MEMORY_MAX_BITS=8192``) and mapped that array to flops. The packed
-array gives the same flops without the override. ``make hn-synth`` has not
-been run again since. Synthesis took 18.7 minutes.
+every endpoint at 1,876 ps. The figures are from one run of the two steps of
+``make hn-synth`` on this tree.
+Synthesis took about 19 minutes on two cores. Total negative slack is
+-1,013,754 ps. The 34 macros are 24 ``fakeram7_256x256`` in the filter banks,
+8 ``fakeregfile_128x64`` in the line buffer and 2 in the fan-out queue.
 
 .. list-table::
    :header-rows: 1
@@ -174,54 +173,54 @@ been run again since. Synthesis took 18.7 minutes.
      - endpoints under 94 ps
      - worst setup slack (ps)
      - worst path, start to end
+   * - snoop fan-out and answers
+     - ``u_snoop``
+     - 41,728
+     - 2
+     - 6,753
+     - 798
+     - -483.7
+     - ``u_sf/u_decide/victim_query_line_o[25]`` to ``u_snoop/u_queue.ram_count_q[5]``
    * - ports
      - ``u_ports``
      - 38,959
      - 0
      - 7,560
-     - 27
-     - -411.6
-     - ``u_sf/u_decide`` victim line register to the SNP credit counter
-   * - snoop fan-out and answers
-     - ``u_snoop``
-     - 41,295
-     - 2
-     - 6,753
-     - 798
-     - -406.8
-     - ``u_sf/u_decide`` victim line register to the snoop queue write pointer
+     - 28
+     - -434.1
+     - ``u_sf/u_decide/victim_query_line_o[25]`` to ``u_ports/u_snp_credit.count_q[6]``
    * - memory
      - ``u_mem``
      - 19,067
      - 0
      - 4,153
-     - 4,049
+     - 4,088
      - -244.0
-     - MWR credit counter to a write slot record
+     - ``u_ports/u_mwr_credit.count_q[1]N`` to ``u_mem/slot_rec_q[55][11]``
    * - trackers and flows
      - ``u_tracker``
-     - 184,207
+     - 185,971
      - 0
      - 14,555
-     - 412
-     - -179.4
-     - MWR credit counter to a GrantAck wait bit in ``u_flow``
+     - 469
+     - -182.8
+     - ``u_ports/u_mwr_credit.count_q[1]N`` to ``u_tracker/u_flow/gack_wait_q[11]``
    * - line buffer
      - ``u_data``
      - 10,064
      - 8
      - 1,160
-     - 59
+     - 571
      - 11.1
-     - MWR credit counter to the line buffer read register
+     - ``u_ports/u_mwr_credit.count_q[1]N`` to ``u_data/rd_q[62]``
    * - snoop filter
      - ``u_sf``
      - 229,061
      - 24
      - 28,275
-     - 620
-     - 78.0
-     - ``u_lookup_queue`` restore bit to a bank macro enable
+     - 24
+     - 88.3
+     - ``u_tracker/u_lookup_queue/restore_q[21]N`` to ``u_sf/g_bank[1].u_bank/u_ram/g_macro.g_row[0].g_col[0].u_macro/ce_in``
    * - ingress
      - ``u_ingress``
      - 8,933
@@ -229,15 +228,15 @@ been run again since. Synthesis took 18.7 minutes.
      - 1,331
      - 0
      - 397.8
-     - REQ front FIFO read pointer to a reservation slot
+     - ``u_ports/u_req.u_fifo.rd_ptr_q[0]N`` to ``u_ingress/slot_q[267]``
    * - registers
      - ``u_regs``
      - 4,033
      - 0
      - 542
      - 0
-     - 714.6
-     - ``u_snoop`` answer tracker to the error capture
+     - 635.9
+     - ``u_snoop/answer_trk[0]`` to ``u_regs/capture_q[27]``
    * - top level
      - ``(top)``
      - 7
@@ -245,88 +244,25 @@ been run again since. Synthesis took 18.7 minutes.
      - 0
      - 0
      - 725.4
-     - ``apb_paddr_i`` to ``apb_prdata_o``
+     - ``apb_paddr_i[3]`` to ``apb_prdata_o[2]``
    * - reset synchronizer
      - ``u_reset_sync``
      - 3
      - 0
      - 3
      - 0
-     - 1,709.1
-     - its own release flop
+     - 1709.1
+     - ``u_reset_sync.sync_q[0]N`` to ``u_reset_sync.released_o``
    * - total
      -
-     - 535,629
+     - 537,826
      - 34
      - 64,332
-     - 5,965
-     - -411.6
+     - 5,978
+     - -483.7
      -
 
-The 34 macros are 24 ``fakeram7_256x256`` in the filter banks, 8
-``fakeregfile_128x64`` in the line buffer and 2 in the fan-out queue. Total
-negative slack is -983,236 ps. The endpoints under 94 ps, grouped by start
-and end:
-
-.. list-table::
-   :header-rows: 1
-
-   * - worst slack (ps)
-     - endpoints
-     - start
-     - end
-   * - -411.6
-     - 7
-     - ``u_sf/u_decide`` victim line (S4)
-     - ``u_ports`` SNP credit counter
-   * - -406.8
-     - 796
-     - ``u_sf/u_decide`` victim line (S4)
-     - ``u_snoop`` fan-out queue, per-tracker answer state, SNP flit
-   * - -244.0
-     - 4,039
-     - ``u_ports`` MWR credit counter
-     - ``u_mem`` write slot records and busy bits
-   * - -197.6
-     - 2
-     - ``u_sf/u_decide`` victim line (S4)
-     - ``u_snoop`` queue macro write enable
-   * - -179.4
-     - 328
-     - ``u_ports`` MWR credit counter
-     - ``u_tracker/u_flow`` wait bits (GrantAck, answer, Grant owed)
-   * - -120.5
-     - 14
-     - ``u_ports`` MWR credit counter
-     - ``u_ports`` MWR and GNT credit counters
-   * - -34.2
-     - 63
-     - ``u_snoop`` answer register
-     - ``u_tracker/u_flow/u_mrd_send`` round-robin pointer
-   * - 9.8
-     - 6
-     - ``u_snoop`` answer register
-     - ``u_ports`` MRD credit counter
-   * - 11.1
-     - 59
-     - ``u_ports`` MWR credit counter
-     - ``u_data`` line buffer read register
-   * - 74.7
-     - 10
-     - ``u_snoop`` answer register
-     - ``u_mem`` MRD flit register
-   * - 78.0
-     - 24
-     - ``u_tracker/u_lookup_queue`` pending bits
-     - ``u_sf`` bank macro enables
-   * - 91.8
-     - 21
-     - ``u_tracker/u_flow`` flow state
-     - ``u_tracker/u_lookup_queue`` urgent bits
-   * - 93.5
-     - 596
-     - ``u_tracker/u_lookup_queue`` pending bits
-     - ``u_sf`` bank write queue entries
+Each failing group is one cycle of logic that crosses several units:
 
 - The victim line registered in S4 goes to the tracker's CAM, whose answer
   gates the whole lookup result, and in the same cycle the flow picks the
@@ -374,7 +310,7 @@ Known issues
        Data stays correct. ``sys_shared_lines`` on the ``evict`` build fails
        on this (review row HS1).
    * - full-size timing
-     - -411.6 ps worst at full size and 5,965 endpoints under the 94 ps kept, in ``make hn-synth``. The paths and what makes them long are under Synthesis. No path has been pipelined yet.
+     - -483.7 ps worst at full size and 5,978 endpoints under the 94 ps kept, in ``make hn-synth``. The paths and what makes them long are under Synthesis. No path has been pipelined yet.
    * - H09
      - As under Deliberate test bugs.
    * - coarse answers and NODE_MASK

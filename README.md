@@ -97,7 +97,7 @@ closure are still to come (known issues).
 | ReadUnique and WriteBack at once | 0.4 each per cycle | 0.402 and 0.450 | `make test` |
 | ReadUnique with the filter full | 0.4 per cycle | 0.493 | `make test` |
 | snoop fan-out | 1 SNP per cycle | 1.000 | `make test` |
-| clock, full size before placement | 533 MHz, 94 ps kept | -411.6 ps worst, 5,965 endpoints under 94 ps (known issue), on the RTL before the snoop parameters of the fan-out were packed into flops, with the flow's memory limit raised | `make hn-synth` |
+| clock, full size before placement | 533 MHz, 94 ps kept | -483.7 ps worst, 5,978 endpoints under 94 ps (known issue) | `make hn-synth` |
 
 The system test runs the AMU's cold-line stream through a small home node (8 REQ trackers, 2
 back-invalidation trackers, 32 filter entries) at 0.084 atomics per cycle, beside 0.519 against the
@@ -162,6 +162,8 @@ The full list, with figures, is in the two results documents. In short:
   waits for that way's transaction even when another way's line is free
   (`hn_model_wake_in_end_cycle`, `hn_model_victim_in_h1_retried`); one mutant row (H09) is not proved
   equivalent; coverage, proofs, layout and the gate-level run are not done.
+- CI: 34 min 31 s on eight cores; no two-core run was made, and the processor time alone comes to
+  about 105 minutes on two cores, over the 100 minutes such a machine must stay under.
 - Both blocks together: with the AMU's evictor running, the home node flags the AMU's second
   SnpRespData for a line whose WriteBack is waiting as a protocol error (`sys_shared_lines` on the
   `evict` build); data stays correct.
