@@ -175,11 +175,22 @@ module amu_always_on
       .pending_o    (apb_pending_o)
   );
 
+  // REGISTER CLOCK
+  // The registers run behind their own gate, as in the top level, so the hold
+  // of the APB inputs sees the gate's delay.
+  logic regs_clk;
+
+  amu_clock_gate u_regs_clock_gate (
+      .clk_i(clk_i),
+      .en_i (power_unit_en_o[UNIT_REGS]),
+      .clk_o(regs_clk)
+  );
+
   amu_regs #(
       .FP_EN  (FP_EN),
       .SYNC_EN(SYNC_EN)
   ) u_regs (
-      .clk_i          (clk_i),
+      .clk_i          (regs_clk),
       .rst_ni         (rst_ni),
       .apb_paddr_i    (regs_apb_paddr_i),
       .apb_psel_i     (regs_apb_psel_i),

@@ -26,12 +26,20 @@ if {$::env(DESIGN_NAME) eq "amu_top"} {
 }
 
 # INNER UNITS
-# Laid out alone, an inner unit sees its inputs at ports, but in the top level
-# every one of them is launched by a flop on the same clock tree, so its hold
-# window starts at the tree's insertion delay. Their minimum delay is therefore
-# referenced to a clock pin inside the unit (a line store macro in the datapath
-# block). OpenSTA keeps one reference pin per port and clock, so their maximum
-# delay goes on a virtual clock of the same period to stay at the ideal edge.
+# Laid out alone, an inner unit sees its inputs at ports. In the top level most
+# of them are launched by a flop on the same clock tree, so their hold window
+# starts at the tree's insertion delay, and their minimum delay is referenced
+# to a clock pin inside the unit (a line store macro in the datapath block).
+# OpenSTA keeps one reference pin per port and clock, so their maximum delay
+# goes on a virtual clock of the same period to stay at the ideal edge.
+#
+# The inputs listed in chip_inputs are wired from the chip ports, directly or
+# through the port logic without a flop, so the peer launches them at the ideal
+# edge. They keep the port delays set above.
+set chip_inputs [dict create \
+  amu_ingress {fab_req_flit_i* tail_push_i tail_pop_i} \
+  amu_coh_req {home_gnt_valid_i home_gnt_flit_i* gnt_take_i home_rsp_flit_i* rsp_take_i}]
+
 if {$::env(DESIGN_NAME) ni {amu_top amu_always_on}} {
   if {$::env(DESIGN_NAME) eq "amu_datapath"} {
     set reference_pin [get_pins -quiet \
@@ -39,12 +47,36 @@ if {$::env(DESIGN_NAME) ni {amu_top amu_always_on}} {
   } else {
     set reference_pin [lindex [all_registers -clock_pins] 0]
   }
-  if {[llength $reference_pin] != 1 || [llength $non_clock_inputs] == 0} {
+
+  set unit_inputs $non_clock_inputs
+  if {[dict exists $chip_inputs $::env(DESIGN_NAME)]} {
+    set patterns [dict get $chip_inputs $::env(DESIGN_NAME)]
+    foreach pattern $patterns {
+      if {[llength [get_ports -quiet $pattern]] == 0} {
+        error "$::env(DESIGN_NAME): no port matches $pattern"
+      }
+    }
+    set unit_inputs {}
+    foreach port $non_clock_inputs {
+      set name [get_full_name $port]
+      set from_chip 0
+      foreach pattern $patterns {
+        if {[string match $pattern $name]} {
+          set from_chip 1
+        }
+      }
+      if {!$from_chip} {
+        lappend unit_inputs $port
+      }
+    }
+  }
+
+  if {[llength $reference_pin] != 1 || [llength $unit_inputs] == 0} {
     error "$::env(DESIGN_NAME): no clock pin to reference the unit inputs to"
   }
 
   create_clock -name core_clock_ideal -period $clk_period
-  set_input_delay -max $io_max -clock core_clock_ideal $non_clock_inputs
+  set_input_delay -max $io_max -clock core_clock_ideal $unit_inputs
   set_input_delay -min $io_min -clock $clk_name -reference_pin $reference_pin \
-    -add_delay $non_clock_inputs
+    -add_delay $unit_inputs
 }
