@@ -755,14 +755,16 @@ with error is valid on GNT.
 - A request in cycles ``g`` to ``g``\ +4 may get either outcome, and the
   testbench accepts both.
 
-Every error response carries data 0 and changes nothing. As it leaves the
-port, it sets its sticky bit in ERR_STATUS, and it is captured in ERR_CAPTURE
-if no capture is held. An APB read whose access cycle comes 2 or more cycles
-after the response is valid on the port sees the bit and the capture.
+Every error response carries data 0 and changes nothing. It sets its sticky
+bit in ERR_STATUS, and it is captured in ERR_CAPTURE if no capture is held.
+An APB read whose access cycle comes 2 or more cycles after the response is
+valid on the port sees the bit and the capture.
 
 Protocol errors are messages from the home that the protocol does not allow
 (see Home port). Each sets the PROTOCOL sticky bit, has no capture, and is
-otherwise handled as stated there.
+otherwise handled as stated there. An APB read whose access cycle comes 5 or
+more cycles after the offending flit is valid on its port sees the PROTOCOL
+bit.
 
 ``irq_o`` is the OR over the bits of ERR_STATUS whose ERR_IRQ_EN bit is set.
 It is registered and changes in the same cycle as those registers.
@@ -853,16 +855,19 @@ Messages we accept:
    * - Snoop
      - always, answered per the snoop cases below
      - a Snoop to a line we are fetching is a protocol error, answered as a
-       miss. The line counts as being fetched from the cycle its ReadUnique
-       is valid on REQ until its Grant is received, backoff included
+       miss. The line counts as being fetched from the cycle after its
+       ReadUnique is valid on REQ until its Grant is received, backoff
+       included
 
 Writebacks:
 
 - At most ``WB_IDS`` WriteBacks and Evicts are outstanding, each id used by
   one at a time, and at most one per line.
-- The evictor gives back only a line with no request waiting or in flight
-  and no monitor key. A drain gives back every line once its requests are
-  done, and a snoop takes a line back as given under Snoops.
+- The evictor gives back only a line with no monitor key and no request
+  waiting or in flight (issued and not yet written to the line store, though
+  its response may still wait for a credit). A drain gives back every line
+  once its requests are done, and a snoop takes a line back as given under
+  Snoops.
 - A line is not fetched again until the WbAck of its writeback has arrived.
   Requests that arrive for it meanwhile wait and refetch after the WbAck.
 
@@ -883,11 +888,11 @@ SnpResp if it is clean.
      - answer
    * - not held
      - SnpResp at once.
-   * - being fetched (ReadUnique valid on REQ no later than the Snoop was
+   * - being fetched (ReadUnique valid on REQ before the cycle the Snoop was
        valid on SNP, and not yet answered with a Grant, or in backoff)
      - SnpResp at once, and a protocol error. The fetch goes on.
-   * - miss waiting to send its ReadUnique (not yet valid on REQ when the
-       Snoop was valid on SNP)
+   * - miss waiting to send its ReadUnique (not yet valid on REQ before the
+       Snoop's cycle)
      - SnpResp at once, without a protocol error. The fetch goes on.
    * - Grant received, first op not yet issued
      - The first op issues with the fill at top priority. The release follows
@@ -913,15 +918,16 @@ CREDIT_RETURN flits sent on a credit up to and including cycle s+1. At least
 that many requests had left the ingress queue by cycle s, and these are the
 oldest requests in arrival order. A request not counted may still have been
 waiting in the ingress queue, where it is looked up after the snoop and
-fetches the line again. Take the line ops to L among the counted requests
-that arrived 2 or more cycles before the snoop and had no response when it
-arrived. If there are any, the oldest of them is performed before the snoop
-response, so its effect is in the snoop data and its old value is from this
-ownership. Whether a later request is performed before the release or after
-the refetch is free. None of this applies when the snoop finds L being given
-back, which the home sees as our WriteBack or Evict of L arriving after it
-sent the Snoop and before it grants L to us again. That snoop is answered at
-once, and the waiting requests fetch L again after the WbAck.
+fetches the line again. Take the line ops to L (WAIT_ADDR included) among
+the counted requests that arrived 2 or more cycles before the snoop and whose
+response was not valid on the port in or before cycle s. If there are any,
+the oldest of them is performed before the snoop response, so its effect is
+in the snoop data and its old value is from this ownership. Whether a later
+request is performed before the release or after the refetch is free. None
+of this applies when the snoop finds L being given back, which the home sees
+as our WriteBack or Evict of L arriving after it sent the Snoop and before it
+grants L to us again. That snoop is answered at once, and the waiting
+requests fetch L again after the WbAck.
 
 The snoop bound is 25 cycles, from the cycle a Snoop is valid on SNP to the
 cycle its answer is valid on SRSP, while SRSP holds credits. Each cycle in
@@ -939,6 +945,11 @@ transfer begun in reset waits and then completes. An address that is not in
 the map, or not a multiple of 4, is answered with PSLVERR, reads 0 and ignores
 writes. Writes to read-only registers and reserved bits are ignored, and
 reserved bits read 0. PSTRB and PPROT are ignored.
+
+A read returns the register as it stood in the cycle before the transfer
+completes. A write other than a setup write acts at the end of its access
+cycle, and an error response sets its ERR_STATUS bit at the end of the cycle
+in which it is valid on the port.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1099,11 +1110,12 @@ A reset of the unit alone, with the fabric and the home running:
 
 The drain lets software reset the unit with nothing lost. It runs as follows:
 
-1. Software writes CTRL.DRAIN = 1. We stop returning request credits, wake
-   every monitor key, and from then on answer NOT_PARKED to any wait that
-   would park. The drain write cannot start while a setup write is held, and
-   a setup write after it is held and applied as usual, since the requests
-   already taken in are still performed.
+1. Software writes CTRL.DRAIN = 1. No request credit is valid on the port
+   after cycle ``t``\ +1, where ``t`` is the access cycle of the write. We
+   wake every monitor key, and from then on answer NOT_PARKED to any wait
+   that would park. The drain write cannot start while a setup write is
+   held, and a setup write after it is held and applied as usual, since the
+   requests already taken in are still performed.
 2. The system has the fabric return each request credit it holds with a
    CREDIT_RETURN flit. Requests it sends before that are performed.
 3. We perform every accepted request, including those still in the ingress
@@ -1151,11 +1163,11 @@ fabric sends whenever it holds a request credit.
        least 0.99.
      - ``same_line_stream``
    * - FP adds on one line
-     - FP adds to one lane: one per 3 cycles. FP adds to different lanes of
-       one word, FP adds that rotate over the words of one line, and integer
-       ops mixed with FP adds to other lanes: one per cycle, measured as
-       above. A stream that uses a lane again within 3 ops runs at the lane
-       rate.
+     - FP adds to different lanes of one word, FP adds that rotate over the
+       words of one line, and integer ops mixed with FP adds to other lanes:
+       one per cycle, measured as above. Each lane takes one FP add per 3
+       cycles, so FP adds to one lane run at one per 3 cycles, and two lanes
+       used in turn at 2 per 3 cycles.
      - ``same_line_fp_lanes``
    * - 0.5 atomics per cycle to cold lines
      - 2,256 or more ops, each to a line never used before. The home answers
