@@ -178,7 +178,7 @@ the package ``amu_hn_pkg``, laid out under Flit formats.
    * - ``apb_pslverr_o``
      - out
      - 1
-     - address not in the map
+     - address not in the map, or not a multiple of 4
    * - ``irq_o``
      - out
      - 1
@@ -916,8 +916,9 @@ first source in this list is captured:
      - Nothing else changes. The line's memory copy is lost, and software
        treats it as an uncorrected error.
      - MEM_WRITE
-     - those kept in the write slot (opcode 8 for a back-invalidation,
-       whose node and id are not specified)
+     - the line written, and the node, id and opcode of the flit whose
+       transaction made the write (opcode 8 for a back-invalidation, whose
+       node and id are not specified)
    * - REQ opcode 3
      - Grant with error, no lookup. The GrantAck is still sent.
      - DECODE
@@ -1059,9 +1060,9 @@ Registers
 
 APB4 slave, 32-bit, byte addresses. PREADY is low in reset and until the
 sweep has ended. After that every transfer completes in its first access
-cycle. An address not in the map is answered with PSLVERR, reads 0 and
-ignores writes. Writes to read-only registers and bits are ignored without
-error, and unused bits read 0.
+cycle. An address not in the map, or not a multiple of 4, is answered with
+PSLVERR, reads 0 and ignores writes. Writes to read-only registers and bits
+are ignored without error, and unused bits read 0.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1289,7 +1290,8 @@ Counters are 32 bits, wrap, and are cleared only by reset. A lookup that
 waits for a way and is made again, and the lookup that removes the requester
 after a memory read error, can count again in CNT_LOOKUPS and CNT_SF_MISSES.
 A test compares those two exactly only where neither happens, and then
-every REQ and WB flit accepted without an error makes one lookup.
+every REQ flit accepted without an error and not answered Retry, and every
+WB flit accepted without an error, makes one lookup.
 
 Reset
 -----
@@ -1325,10 +1327,10 @@ Targets
 Latencies are counted at the ports, from the cycle one flit is valid to the
 cycle the other is valid. Each is measured with every outbound credit
 available, the FIFOs empty and nothing else in progress on the line.
-Throughputs are measured with the requester and memory models at the
-latencies stated. For each kind of request, its answers are divided by the
-cycles they span, over the 2,000 answers of that kind that follow its first
-256.
+Throughputs are measured with 16 requesters, each keeping at most 16
+requests outstanding, and the memory model at the latencies stated. For each
+kind of request, its answers are divided by the cycles they span, over the
+2,000 answers of that kind that follow its first 256.
 
 .. list-table::
    :header-rows: 1
@@ -1351,7 +1353,8 @@ cycles they span, over the 2,000 answers of that kind that follow its first
        cycles and each GrantAck sent 8 cycles after its Grant.
    * - ReadUnique and WriteBack together
      - 0.4 ReadUnique and 0.4 WriteBack per cycle at once, to distinct
-       lines, memory at 60 cycles.
+       lines, memory at 60 cycles. The WriteBacks come from 8 further
+       requesters, each with at most 8 outstanding.
    * - filter full
      - 0.4 ReadUnique per cycle to distinct lines when every miss
        back-invalidates a clean line held by one node, memory at 60 cycles.
