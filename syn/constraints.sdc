@@ -37,8 +37,9 @@ if {$::env(DESIGN_NAME) eq "amu_top"} {
 # through the port logic without a flop, so the peer launches them at the ideal
 # edge. They keep the port delays set above.
 set chip_inputs [dict create \
-  amu_ingress {fab_req_flit_i* tail_push_i tail_pop_i} \
-  amu_coh_req {home_gnt_valid_i home_gnt_flit_i* gnt_take_i home_rsp_flit_i* rsp_take_i}]
+  amu_ingress {fab_req_flit_i* tail_push_i} \
+  amu_coh_req {home_gnt_valid_i home_gnt_flit_i* gnt_take_i home_rsp_flit_i* rsp_take_i} \
+  amu_sync {setup_i*}]
 
 if {$::env(DESIGN_NAME) ni {amu_top amu_always_on}} {
   if {$::env(DESIGN_NAME) eq "amu_datapath"} {
