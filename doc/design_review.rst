@@ -905,11 +905,10 @@ protocol or pipeline model under ``make model``.
        WbAck, the AMU again answers SnpRespData, and the home node flags
        SnpRespData from a node found Shared as PROTOCOL.
      - medium
-     - None yet. Data stays correct, because the data is ignored and memory
-       already holds it. Either the home node accepts SnpRespData from a
-       node found Shared when the node answers state Invalid, or the AMU
-       answers SnpResp once a snoop has taken its WriteBack's data. The
-       choice changes one block's specification and is left to the
-       customer.
-     - ``sys_shared_lines`` on the system test's evict build, a known
-       issue.
+     - SnpRespData with state Invalid from a node found Shared is ignored
+       without an error, and only state Shared sets PROTOCOL. Telling the
+       case apart by the node's WriteBack at the home node would still flag
+       a node whose WriteBack waits in the mesh for a WB credit, or whose
+       WbAck is still on its way.
+     - ``sys_shared_lines`` on the system test's evict build,
+       ``hn_err_shared_data``.

@@ -766,14 +766,15 @@ its line (the line's active tracker), and checked in the next stage.
   one, once every target is sent, raises ``snp_done`` with ``got_data``.
 - SnpRespData writes the line buffer, with the merge flag for a WriteUnique.
   It waits when the buffer gives the write port to memory data. SnpRespData
-  from a node that the lookup found Shared is not written, sets PROTOCOL, and
-  still counts as that node's answer, so the fan-out can end.
+  from a node that the lookup found Shared is not written and still counts
+  as that node's answer, so the fan-out can end. It sets PROTOCOL only with
+  state Shared.
 - An unexpected answer and an SRSP of kind 3 set PROTOCOL and are dropped.
 
-The state field of an answer is not used, because the filter update never
-waits for an answer. With a coarse field a node answering twice before the
-rest are in is counted twice. The specification leaves the outcome of that
-case open.
+The filter update never waits for an answer, so the state field of an
+answer is used only for that check. With a coarse field a node answering
+twice before the rest are in is counted twice. The specification leaves the
+outcome of that case open.
 
 Line buffer
 -----------

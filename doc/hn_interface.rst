@@ -269,8 +269,8 @@ legal there and answered with an error.
      - ``state``
      - [562]
      - 1
-     - state the node keeps after a snoop: 0 Invalid, 1 Shared. Not
-       checked, and 0 for a GrantAck
+     - state the node keeps after a snoop: 0 Invalid, 1 Shared, and 0 for a
+       GrantAck
    * -
      - ``id``
      - [561:554]
@@ -935,8 +935,12 @@ first source in this list is captured:
      - Dropped, no answer, no credit returned.
      - PROTOCOL
      - those of the flit. For MRSP only the bit index is specified.
-   * - SnpRespData from a node that the lookup found Shared
-     - Its data is ignored, and it still counts as that node's answer.
+   * - SnpRespData with state Shared from a node that the lookup found
+       Shared
+     - Its data is ignored, and it still counts as that node's answer. The
+       same answer with state Invalid is no error and is ignored alike,
+       because a node whose WriteBack of the line is outstanding must answer
+       so, also once a SnpShared has left it listed Shared.
      - PROTOCOL
      - those of the SRSP flit, opcode 0xA
    * - an answer from a node that was not snooped, a second answer once all
@@ -1196,7 +1200,8 @@ Reset values of PARAM0, PARAM1 and STATUS are those of the default build.
    * - [0]
      - PROTOCOL
      - a flit without a credit, an unexpected snoop answer or GrantAck,
-       SnpRespData from a node found Shared, a write ack of a free slot
+       SnpRespData with state Shared from a node found Shared, a write ack
+       of a free slot
    * - [1]
      - DECODE
      - REQ opcode 3, WB kind 3

@@ -70,7 +70,7 @@ ownership, every Grant, every core read and the final memory contents after
 the AMU has been drained. The ``evict`` build gives the AMU 16 lines so that
 its evictor runs.
 
-Results of the last ``make test``: 91 passed and 2 failed, both known issues, in ``make hn-test`` on this tree. The system test: 4 passed and 1 failed, a known issue, in ``make sys-test``.
+Results of the last ``make test``: 91 passed and 2 failed, both known issues, in ``make hn-test`` on this tree. The system test: 5 passed and 0 failed in ``make sys-test``.
 
 Targets
 -------
@@ -302,13 +302,6 @@ Known issues
        transaction ends, but it can be served hundreds of cycles late.
        ``hn_model_wake_in_end_cycle`` and ``hn_model_victim_in_h1_retried``
        fail on this and are listed in ``dv/known_issues.list``.
-   * - SnpRespData from a node found Shared
-     - With the AMU's evictor running, the AMU can answer a second snoop of a
-       line whose WriteBack waits at the home node with SnpRespData, as its
-       specification asks for a line being given back. The home node lists
-       the AMU as Shared after a SnpShared and flags that answer PROTOCOL.
-       Data stays correct. ``sys_shared_lines`` on the ``evict`` build fails
-       on this (review row HS1).
    * - full-size timing
      - -483.7 ps worst at full size and 5,978 endpoints under the 94 ps kept, in ``make hn-synth``. The paths and what makes them long are under Synthesis. No path has been pipelined yet.
    * - H09

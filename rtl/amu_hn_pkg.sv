@@ -289,7 +289,7 @@ package amu_hn_pkg;
     hn_holders_t  targets;
     logic         exclude_valid;
     node_t        exclude;
-    hn_sf_state_e found_state;  // SnpRespData is a protocol error from a node found Shared
+    hn_sf_state_e found_state;  // data from a node found Shared is ignored
   } hn_fanout_t;
 
   // Every answer of one tracker's fan-out is in

@@ -312,12 +312,8 @@ module amu_hn_snoop
   logic                           expected;
   logic                           accept;
   logic                           write_data;
+  logic                           shared_data_error;
   logic                           protocol;
-
-  // The state a node kept is not needed, because the filter update never
-  // waits for an answer.
-  logic                           unused_state;
-  assign unused_state = answer_q.state;
 
   assign is_grant_ack = answer_q.kind == SRSP_GRANT_ACK;
   assign is_data = answer_q.kind == SRSP_SNP_RESP_DATA;
@@ -342,11 +338,15 @@ module amu_hn_snoop
   assign expected = snooping && (answer_rec.targets.coarse ? coarse_match : ptr_match != '0);
 
   // Data from a node found Shared is ignored, yet it still counts as that
-  // node's answer, so the fan-out can end.
+  // node's answer, so the fan-out can end. Only such data with state Shared
+  // is an error. A node whose WriteBack of the line is outstanding answers
+  // every snoop with that data and state Invalid, also once it is listed
+  // Shared after a SnpShared.
   assign accept = answer_valid_q && is_answer && expected;
   assign write_data = accept && is_data && !answer_rec.found_shared;
-  assign protocol = answer_valid_q && (is_answer ? !expected || (is_data && answer_rec.found_shared)
-                                                 : !is_grant_ack);
+  assign shared_data_error = is_data && answer_rec.found_shared
+                             && answer_q.state == SNP_LEFT_SHARED;
+  assign protocol = answer_valid_q && (is_answer ? !expected || shared_data_error : !is_grant_ack);
   assign answer_advance = answer_valid_q && (!write_data || snp_wr_ready_i);
 
   assign snp_wr_o = '{
@@ -523,6 +523,8 @@ module amu_hn_snoop
   `AMU_COVER(BackToBackTrackers, head_send && !more_targets && $past(head_send))
   `AMU_COVER(BypassWithRest, bypass_send && !bypass_last)
   `AMU_COVER(DataFromShared, accept && is_data && answer_rec.found_shared)
+  `AMU_COVER(DataFromSharedLeftInvalid,
+             accept && is_data && answer_rec.found_shared && !shared_data_error)
   `AMU_COVER(AnswerNotExpected, answer_valid_q && is_answer && !expected)
   `AMU_COVER(DataWriteStalled, snp_wr_o.valid && !snp_wr_ready_i)
 

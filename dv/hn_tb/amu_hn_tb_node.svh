@@ -48,7 +48,8 @@ class hn_node;
   int unsigned      silent_pct = 50;        // a clean line is given up without an Evict
   int unsigned      write_unique_pct = 10;
   bit               resend_retry = 1'b1;
-  bit               shared_gives_data;      // a Shared holder answers SnpRespData, a protocol error
+  bit               shared_gives_data;      // a Shared holder answers SnpRespData
+  hn_snp_state_e    shared_data_state = SNP_LEFT_INVALID;  // with this state, Shared is an error
   line_addr_t       pool[$];
 
   // state
@@ -358,6 +359,7 @@ class hn_node;
       end else begin
         if (shared_gives_data) begin
           flit.kind = 2'(SRSP_SNP_RESP_DATA);
+          flit.state = shared_data_state;
           flit.data = random_line();
         end
         if (kind == SNP_SHARED) flit.state = SNP_LEFT_SHARED;

@@ -206,13 +206,15 @@
     expect_errors(1 << ERR_BIT_PROTOCOL, "SRSP kind 3");
     clear_errors();
 
-    // SnpRespData from a holder found Shared: data ignored, still its answer
+    // SnpRespData with state Shared from a holder found Shared: data ignored, still its answer
     line = fresh_line();
     make_shared('{b, c}, line);
     b.shared_gives_data = 1'b1;
+    b.shared_data_state = SNP_LEFT_SHARED;
     log_start();
     req(a, 2'(REQ_READ_UNIQUE), line);
     b.shared_gives_data = 1'b0;
+    b.shared_data_state = SNP_LEFT_INVALID;
     expect_grant("ReadUnique after SnpRespData from a sharer", a, line, GNT_UNIQUE);
     expect_errors(1 << ERR_BIT_PROTOCOL, "SnpRespData from a node found Shared");
     expect_capture(ERR_BIT_PROTOCOL, OP_SRSP, b.id, 0, line, 1'b0, "SnpRespData from a sharer");

@@ -441,23 +441,32 @@
     for (int round = 0; round < 6; round++) begin
       line_addr_t line = fresh_line();
       hn_node requester = round % 3 == 1 ? a : e;
-      string what = $sformatf("SnpRespData from a sharer, round %0d", round);
+      bit kept = round % 2 == 0;
+      string what = $sformatf("SnpRespData %s from a sharer, round %0d",
+                              kept ? "keeping Shared" : "with state Invalid", round);
       case (round % 3)
         0: make_shared('{b, c}, line);
         1: make_shared('{b, a}, line);
         default: make_shared('{c, b, d}, line);
       endcase
       b.shared_gives_data = 1'b1;
+      b.shared_data_state = kept ? SNP_LEFT_SHARED : SNP_LEFT_INVALID;
       log_start();
       req(requester, 2'(REQ_READ_UNIQUE), line);
       b.shared_gives_data = 1'b0;
+      b.shared_data_state = SNP_LEFT_INVALID;
       expect_count({what, ", SnpRespData"}, count(EV_SRSP, line, b.id, SRSP_SNP_RESP_DATA), 1);
       expect_grant(what, requester, line, GNT_UNIQUE);
       expect_count({what, ", memory writes"}, count(EV_MWR, line), 0);
       if (env.mem.read(line) != env.ref_model.get(line).value) tb_fail({what, ": memory took the sharer's data"});
-      expect_errors(1 << ERR_BIT_PROTOCOL, what);
-      expect_capture(ERR_BIT_PROTOCOL, OP_SRSP, b.id, 0, line, 1'b0, what);
-      clear_errors();
+      // state Invalid is what a node sends while its WriteBack is outstanding
+      if (kept) begin
+        expect_errors(1 << ERR_BIT_PROTOCOL, what);
+        expect_capture(ERR_BIT_PROTOCOL, OP_SRSP, b.id, 0, line, 1'b0, what);
+        clear_errors();
+      end else begin
+        expect_errors(0, what);
+      end
 
       // the line is free for the next request
       if (round % 2) requester.write(line);
