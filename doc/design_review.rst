@@ -911,4 +911,4 @@ protocol or pipeline model under ``make model``.
        a node whose WriteBack waits in the mesh for a WB credit, or whose
        WbAck is still on its way.
      - ``sys_shared_lines`` on the system test's evict build,
-       ``hn_err_shared_data``.
+       ``hn_err_shared_data``. ``make model`` (protocol model).

@@ -33,7 +33,7 @@ compiles the C with ``cc -O2 -mcx16`` and runs the verifier under a
 five-minute limit. It fails on any error, on a cover that was never hit and
 on a run that reaches the limit.
 
-.. list-table:: Results of ``make model`` (rumur v2025.02.02, gcc -O2 -mcx16, 4 threads, on an 8-core machine shared with other builds at a load of 11 to 13, two runs)
+.. list-table:: Results of ``make model`` (rumur v2025.02.02, gcc -O2 -mcx16, 4 threads, on an 8-core machine shared with other builds at a load of 7 to 13, two runs)
    :header-rows: 1
 
    * - model
@@ -42,10 +42,10 @@ on a run that reaches the limit.
      - run time
      - result
    * - ``amu_hn_protocol``
-     - 1,581,399
-     - 9,473,006
-     - 153 s to 171 s
-     - no error, 11 covers hit
+     - 1,759,750
+     - 10,517,812
+     - 154 s to 199 s
+     - no error, 12 covers hit
    * - ``amu_hn_pipeline``
      - 57,742
      - 919,152
@@ -53,12 +53,12 @@ on a run that reaches the limit.
      - no error, 7 covers hit
 
 Run times are wall clock for the verifier alone, and the liveness pass runs
-on one thread. With two threads the protocol model took 173 s under a similar
-load. It has about 1.7 times the margin to the limit, so a heavier load or a
-slower machine can push it over. With GrantAck, snoop answers and memory
-reads as steps of their own, the model passed 6.4 million states without
-finishing in five minutes. With the step cuts under `Steps and channels`_
-but no value shift it passed 4.8 million.
+on one thread. The protocol model needs half to two thirds of the
+five-minute limit, so a heavier load, fewer threads or a slower machine can
+push it over. With GrantAck, snoop answers and memory reads as steps of
+their own, the model passed 6.4 million states without finishing in five
+minutes. With the step cuts under `Steps and channels`_ but no value shift
+it passed 4.8 million.
 
 Protocol model
 --------------
@@ -71,12 +71,13 @@ ReadOnce, WriteUnique (from Invalid or Shared), WriteBack of a dirty line and
 Evict of a clean one, drops clean lines without telling the home, and writes
 a line it holds Unique. Its snoop answers are free within the rules: an owner
 may give its data or not, a dirty owner always gives it, and an owner may
-keep Shared after SnpShared.
+keep Shared after SnpShared. While its WriteBack is outstanding it gives that
+data to every snoop.
 
 Node 1 is the AMU. It sends only ReadUnique, WriteBack and Evict, never drops
-a line silently, treats every snoop as SnpUnique and gives data only when
-dirty. A snoop while its WriteBack or Evict is outstanding is answered from
-the line being given back.
+a line silently, treats every snoop as SnpUnique and gives data when dirty. A
+snoop while its WriteBack or Evict is outstanding is answered from the line
+being given back, with data to every snoop while a WriteBack is outstanding.
 
 The home node keeps one filter entry (one set of one way), one chain of
 trackers per line in order of acceptance, and the memory of both lines. The
@@ -145,7 +146,7 @@ Checks
        liveness that every request can be answered
    * - unexpected message at the home
      - ``error`` for a GrantAck no Grant waits for, an answer no tracker
-       waits for, and SnpRespData from a node found Shared
+       waits for, and SnpRespData with state Shared from a node found Shared
    * - order and trackers
      - invariant of one active tracker per line, and a valid entry names its
        holders (exactly one if Unique)

@@ -396,10 +396,14 @@ begin
     if t.op = OP_READ_SHARED | t.op = OP_READ_ONCE then
       t.owner_kept := kept;
     endif;
-    if with_data then
-      if t.found = SF_SHARED then
-        error "SnpRespData from a node the lookup found Shared";
+    -- Data from a node found Shared is ignored. With state Invalid it comes
+    -- from a node whose WriteBack is outstanding, and memory has it already.
+    if with_data & t.found = SF_SHARED then
+      if kept then
+        error "SnpRespData with state Shared from a node the lookup found Shared";
       endif;
+      cover "SnpRespData from a node found Shared ignored" true;
+    elsif with_data then
       assert data = last[l] "snoop data is not the last value written";
       t.has_data := true;
       t.data := data;
@@ -590,14 +594,17 @@ ruleset n: node_t; l: line_t do
 
   -- The core's answer is free within the rules: an owner may give its data
   -- or not, and keep Shared after SnpShared. The AMU always invalidates and
-  -- gives data only when dirty.
+  -- gives data when dirty. Both give the data of an outstanding WriteBack to
+  -- every snoop, so they keep that data until the WbAck.
   ruleset give_data: boolean; keep: boolean; read_error: boolean do
     rule "receive Snoop"
       ports[n][l].snp.valid & (READ_ERRORS | !read_error) &
       (n != AMU |
-       (give_data = (copies[n][l].state = N_DIRTY) & !keep)) &
-      (give_data -> (copies[n][l].state = N_CLEAN | copies[n][l].state = N_DIRTY)) &
-      (copies[n][l].state = N_DIRTY -> give_data) &
+       (give_data = (copies[n][l].state = N_DIRTY | copies[n][l].pending = OP_WRITE_BACK) &
+        !keep)) &
+      (give_data -> (copies[n][l].state = N_CLEAN | copies[n][l].state = N_DIRTY |
+                     copies[n][l].pending = OP_WRITE_BACK)) &
+      ((copies[n][l].state = N_DIRTY | copies[n][l].pending = OP_WRITE_BACK) -> give_data) &
       (keep -> (ports[n][l].snp.kind = SNP_SHARED & !giving_back(n, l) &
                 copies[n][l].state != N_INVALID))
     ==>
@@ -615,6 +622,8 @@ ruleset n: node_t; l: line_t do
       clear_snp(n, l);
       if keep then
         copies[n][l].state := N_SHARED;
+      elsif copies[n][l].pending = OP_WRITE_BACK then
+        copies[n][l].state := N_INVALID;
       else
         drop_copy(n, l);
       endif;
