@@ -103,6 +103,7 @@ module amu_ports
   logic          push;
   logic          pop;
   logic          pop_q;  // entry freed last cycle, not yet in credits_q
+  logic          credit_q;  // credit on the port, not yet the fabric's
   logic          head_free;
   logic          head_load;
   req_count_t    occupancy;
@@ -118,11 +119,11 @@ module amu_ports
   assign occupancy = req_count_t'(head_valid_q) + tail_count_i;
   assign full = occupancy == req_count_t'(DEPTH);
 
-  // A flit sent while the fabric holds no credit breaks the credit protocol.
-  // It is dropped and counted as a protocol error, so the credit count stays
-  // exact and the barrier order never counts it.
-  assign overrun = fab_req_valid_i
-                   && ((credits_q + req_count_t'(pop_q) + occupancy) >= req_count_t'(DEPTH));
+  // A flit sent while the fabric holds no credit is dropped as a protocol
+  // error and never counted by the barriers. The fabric can spend a credit
+  // only from the cycle after it is driven, so credit_q still counts as ours.
+  assign overrun = fab_req_valid_i && ((credits_q + req_count_t'(pop_q) + req_count_t'(credit_q)
+                   + occupancy) >= req_count_t'(DEPTH));
   assign taken = fab_req_valid_i && !overrun;
   assign credit_return = taken && (fab_req_flit_i.opcode == OP_CREDIT_RETURN);
   assign push = taken && !credit_return;
@@ -179,12 +180,11 @@ module amu_ports
   // REQUEST CREDITS
   // The counter starts full, so the first credits after link-up are the
   // initial grant. A drain keeps every credit that comes back.
-  // credits_q and pop_q are declared with the front buffer, which checks them.
+  // credits_q, pop_q and credit_q are declared with the front buffer, which reads them.
   // A popped entry is counted from pop_q, a cycle late, to keep the I2 stall
   // and dec_ready_o out of the counter and the credit output.
   req_count_t credits_d;
   req_count_t freed;
-  logic       credit_q;
   logic       credit_d;
 
   assign freed = req_count_t'(pop_q) + req_count_t'(credit_return);
@@ -260,9 +260,9 @@ module amu_ports
   assign home_credits_back_o = req_back && wb_back && srsp_back;
 
   // GNT CHANNEL
-  // A GNT credit stands for a fill buffer entry and a GrantAck queue entry,
-  // so it is returned once both are free. A beat without a credit is refused.
-  gnt_count_t                 gnt_held_q;  // credits the home holds for GNT
+  // A GNT credit stands for a fill buffer entry and a GrantAck queue entry, so
+  // it is returned once both are free. The home can spend it from the cycle after it is driven.
+  gnt_count_t                 gnt_held_q;  // credits given to the home, gnt_credit_q too
   gnt_count_t                 gnt_held_d;
   logic       [GNT_COUNT_W:0] gnt_committed;
   logic                       gnt_credit_d;
@@ -271,8 +271,8 @@ module amu_ports
   logic                       gnt_overrun;
 
   assign gnt_beat = home_link_up_q && home_gnt_valid_i;
-  assign gnt_take_o = gnt_beat && gnt_held_q != '0;
-  assign gnt_overrun = gnt_beat && gnt_held_q == '0;
+  assign gnt_take_o = gnt_beat && gnt_held_q > gnt_count_t'(gnt_credit_q);
+  assign gnt_overrun = gnt_beat && gnt_held_q <= gnt_count_t'(gnt_credit_q);
   assign gnt_committed = {1'b0, gnt_held_q} + {1'b0, gnt_used_i};
   assign gnt_credit_d = home_link_up_q && gnt_committed < (GNT_COUNT_W + 1)'(GNT_CREDITS);
 
@@ -297,7 +297,8 @@ module amu_ports
 
   // RSP CHANNEL
   // Every RSP beat is consumed in its own cycle, so its credit is free at once.
-  rsp_count_t rsp_held_q;  // credits the home holds for RSP
+  // As on GNT, a credit can be spent from the cycle after it is driven.
+  rsp_count_t rsp_held_q;  // credits given to the home, rsp_credit_q too
   rsp_count_t rsp_held_d;
   logic       rsp_credit_d;
   logic       rsp_credit_q;
@@ -305,8 +306,8 @@ module amu_ports
   logic       rsp_overrun;
 
   assign rsp_beat = home_link_up_q && home_rsp_valid_i;
-  assign rsp_take_o = rsp_beat && rsp_held_q != '0;
-  assign rsp_overrun = rsp_beat && rsp_held_q == '0;
+  assign rsp_take_o = rsp_beat && rsp_held_q > rsp_count_t'(rsp_credit_q);
+  assign rsp_overrun = rsp_beat && rsp_held_q <= rsp_count_t'(rsp_credit_q);
   assign rsp_credit_d = home_link_up_q && rsp_held_q < rsp_count_t'(HRSP_CREDITS);
 
   always_comb begin
@@ -380,8 +381,10 @@ module amu_ports
 
   // Credit protocol: only a flit on a credit the fabric holds is taken in.
   `AMU_ASSERT(TakenHasRoom, push |-> !full)
-  `AMU_ASSERT(TakenHasCredit, taken |-> int'(credits_q) + int'(pop_q) + int'(occupancy) < DEPTH)
-  `AMU_ASSERT(CreditsBounded, int'(credits_q) + int'(pop_q) + int'(occupancy) <= DEPTH)
+  `AMU_ASSERT(TakenHasCredit,
+              taken |-> int'(credits_q) + int'(pop_q) + int'(credit_q) + int'(occupancy) < DEPTH)
+  `AMU_ASSERT(CreditsBounded,
+              int'(credits_q) + int'(pop_q) + int'(credit_q) + int'(occupancy) <= DEPTH)
   `AMU_ASSERT(TakenOnlyLinkedUp, taken |-> fab_link_up_q)
   `AMU_ASSERT(CreditOnlyLinkedUp, fab_req_credit_o |-> $past(fab_link_up_q) && !$past(drain_i))
   `AMU_ASSERT(RspCreditNotNegative, rsp_spend_i |-> rsp_credits_q != '0)
@@ -399,6 +402,30 @@ module amu_ports
   `AMU_ASSERT(GntHeldRange, gnt_held_q <= gnt_count_t'(GNT_CREDITS))
   `AMU_ASSERT(GntCommittedRange, gnt_committed <= (GNT_COUNT_W + 1)'(GNT_CREDITS))
   `AMU_ASSERT(RspHeldRange, rsp_held_q <= rsp_count_t'(HRSP_CREDITS))
+
+`ifndef SYNTHESIS
+  // Credits each peer can spend, counted from the port signals alone. A credit
+  // is the peer's from the cycle after it is driven.
+  int fabric_spendable_q;
+  int gnt_spendable_q;
+  int rsp_spendable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fabric_spendable_q <= 0;
+      gnt_spendable_q    <= 0;
+      rsp_spendable_q    <= 0;
+    end else begin
+      fabric_spendable_q <= fabric_spendable_q + int'(fab_req_credit_o) - int'(taken);
+      gnt_spendable_q    <= gnt_spendable_q + int'(home_gnt_credit_o) - int'(gnt_take_o);
+      rsp_spendable_q    <= rsp_spendable_q + int'(home_rsp_credit_o) - int'(rsp_take_o);
+    end
+  end
+
+  `AMU_ASSERT(ReqTakenOnSpendableCredit, fab_req_valid_i |-> taken == (fabric_spendable_q > 0))
+  `AMU_ASSERT(GntTakenOnSpendableCredit, gnt_beat |-> gnt_take_o == (gnt_spendable_q > 0))
+  `AMU_ASSERT(RspTakenOnSpendableCredit, rsp_beat |-> rsp_take_o == (rsp_spendable_q > 0))
+`endif
 
   `AMU_COVER(FifoFull, full)
   `AMU_COVER(FlitWithoutCredit, overrun)

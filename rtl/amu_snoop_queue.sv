@@ -30,7 +30,7 @@ module amu_snoop_queue
   // register is the whole queue. The snoop then waits in a tracker.
   logic                   beat;
   logic                   take;
-  snp_count_t             held_q;  // credits the home holds
+  snp_count_t             held_q;  // credits given to the home, credit_q too
   snp_count_t             held_d;
   logic                   credit_d;
   logic                   credit_q;
@@ -39,8 +39,8 @@ module amu_snoop_queue
   line_addr_t             capture_line_q;
 
   assign beat = link_up_i && home_snp_valid_i;
-  assign take = beat && held_q != '0;
-  assign overrun_o = beat && held_q == '0;
+  assign take = beat && held_q > snp_count_t'(credit_q);
+  assign overrun_o = beat && held_q <= snp_count_t'(credit_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,6 +61,8 @@ module amu_snoop_queue
 
   // CREDITS
   // A credit stands for a tracker, so it comes back when a tracker is freed.
+  // The home can spend it from the cycle after it is driven, so a beat in that
+  // cycle is not taken on it.
   assign committed = {1'b0, held_q} + (COUNT_W + 1)'(capture_valid_q) + {1'b0, tracked_i};
   assign credit_d = link_up_i && committed < (COUNT_W + 1)'(SNP_CREDITS);
 
@@ -150,6 +152,18 @@ module amu_snoop_queue
     end
   end
 
+  // Credits the home can spend, counted from the port signals alone
+  int spendable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spendable_q <= 0;
+    end else begin
+      spendable_q <= spendable_q + int'(home_snp_credit_o) - int'(take);
+    end
+  end
+
+  `AMU_ASSERT(a_snp_taken_on_spendable_credit, beat |-> take == (spendable_q > 0))
   `AMU_ASSERT(a_snp_check_room, take |-> check_free_found)
   `AMU_ASSERT(a_snp_answer_expected, check_answer |-> check_matched)
 
