@@ -988,15 +988,18 @@ closes.
    * - ``credit_q``
      - drives ``fab_req_credit_o``
 
-The credits the fabric holds by our count are 8 less ``credits_q``, ``pop_q``
-and the FIFO occupancy. A pop moves one credit from the occupancy to
-``pop_q``, and the next cycle moves it into ``credits_q``, so the sum stays
-exact. The drop check must include ``pop_q``. In the cycle after a pop the
-entry is already free but its credit is neither in ``credits_q`` nor handed
-out, and without ``pop_q`` the check would take one flit sent without a
-credit. A credit still counts as held by the fabric from the cycle it is on
-``fab_req_credit_o``, as before. ``credits_home_o`` still compares
-``credits_q`` alone, so it cannot rise while ``pop_q`` holds a freed entry.
+The credits the fabric can spend by our count are 8 less ``credits_q``,
+``pop_q``, ``credit_q`` and the FIFO occupancy. A pop moves one credit from the
+occupancy to ``pop_q``, and the next cycle moves it into ``credits_q``, so the
+sum stays exact. The drop check must include ``pop_q``. In the cycle after a
+pop the entry is already free but its credit is neither in ``credits_q`` nor
+handed out, and without ``pop_q`` the check would take one flit sent without
+a credit. It must also include ``credit_q``, because the fabric may spend a
+credit only from the cycle after it is on ``fab_req_credit_o``. The GNT, RSP
+and SNP counters count a credit as held from the cycle it is driven, so a
+beat on those channels is taken only while the held count exceeds the credit
+driven in that cycle. ``credits_home_o`` still compares ``credits_q`` alone,
+so it cannot rise while ``pop_q`` holds a freed entry.
 
 .. list-table:: Credit of a request that finds the FIFO empty
    :header-rows: 1

@@ -139,7 +139,7 @@ module amu_tb_cover
       u_dut.u_ports.credits_q == '0 && !u_dut.u_ports.pop_q && u_dut.u_ports.occupancy == '0 && u_dut.u_ports.fab_link_up_q)
   `AMU_COVER(
       RequestCreditsNoneOut,
-      int'(u_dut.u_ports.credits_q) + int'(u_dut.u_ports.pop_q) + int'(u_dut.u_ports.occupancy) == REQ_CREDITS && u_dut.u_ports.occupancy != '0)
+      int'(u_dut.u_ports.credits_q) + int'(u_dut.u_ports.pop_q) + int'(u_dut.u_ports.credit_q) + int'(u_dut.u_ports.occupancy) == REQ_CREDITS && u_dut.u_ports.occupancy != '0)
   `AMU_COVER(RequestCreditsHeldByDrain, u_dut.u_ports.credits_q != '0 && u_dut.u_ports.drain_i)
 
   // REQUEST TABLE AND RESPONSES
