@@ -358,12 +358,16 @@ PNR_PARAMS_coh_req := LINES 8 FETCH_SLOTS 2 WB_IDS 2 FILL_BUFS 2
 # The eight register-file macros only tile in a larger core. The line store
 # alone needed 25 %, a 95 um core. At 30 % the datapath block gets about 108 um.
 PNR_UTILIZATION_datapath := 30
+# Units with inputs from the chip ports, whose hold repair at the ideal clock
+# edge needs more buffers than the flow allows (syn/cts_repair.tcl).
+PNR_CTS_REPAIR := coh_req always_on
 PNR_WORK := $(CURDIR)/$(BUILD_DIR)/pnr
 FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 SYNTH_FLOW = $(FLOW_MAKE) WORK_HOME=$(CURDIR)/$(BUILD_DIR)/flow
 UNIT_FLOW = $(FLOW_MAKE) WORK_HOME=$(PNR_WORK)/$(UNIT) DESIGN_NAME=amu_$(UNIT) \
   VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(UNIT))" SYNTH_HIERARCHICAL=0 \
-  $(addprefix CORE_UTILIZATION=,$(PNR_UTILIZATION_$(UNIT)))
+  $(addprefix CORE_UTILIZATION=,$(PNR_UTILIZATION_$(UNIT))) \
+  $(if $(filter $(UNIT),$(PNR_CTS_REPAIR)),SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl)
 
 synth:
 	$(SYNTH_FLOW) synth
