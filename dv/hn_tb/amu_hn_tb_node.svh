@@ -45,6 +45,7 @@ class hn_node;
   int unsigned      rate_pct = 10;
   int unsigned      keep_shared_pct = 50;   // an owner keeps Shared after SnpShared
   int unsigned      clean_data_pct = 30;    // a clean owner answers with data
+  bit               wb_data_always;         // every snoop answer carries the outstanding WriteBack's data
   int unsigned      silent_pct = 50;        // a clean line is given up without an Evict
   int unsigned      write_unique_pct = 10;
   bit               resend_retry = 1'b1;
@@ -76,6 +77,7 @@ class hn_node;
   int unsigned      grants;
   int unsigned      retries;
   int unsigned      snoops;
+  int unsigned      wb_data_repeats;  // answers that gave the WriteBack's data once more
   int unsigned      last_grant_cycle;
 
   function new(hn_env env, hn_ref ref_model, node_t id);
@@ -334,8 +336,11 @@ class hn_node;
     flit.data = random_line();
     if (line_wb.exists(line)) begin
       // Our WriteBack crosses the snoop, so its data goes with the first answer.
-      // Later snoops find us Shared at most, and a sharer answers without data.
-      if (line_wb[line].kind == 2'(WB_WRITE_BACK) && !line_wb[line].data_given) begin
+      // By default a later snoop is answered as a sharer would, without data.
+      // With wb_data_always every answer carries the data while the WriteBack
+      // is outstanding, as the requesters' obligations ask.
+      if (line_wb[line].kind == 2'(WB_WRITE_BACK) && (!line_wb[line].data_given || wb_data_always)) begin
+        if (line_wb[line].data_given) wb_data_repeats++;
         flit.kind = 2'(SRSP_SNP_RESP_DATA);
         flit.data = line_wb[line].data;
         line_wb[line].data_given = 1'b1;

@@ -287,6 +287,7 @@ class hn_tests;
   `include "amu_hn_tb_tests_race.svh"
   `include "amu_hn_tb_tests_perf.svh"
   `include "amu_hn_tb_tests_model.svh"
+  `include "amu_hn_tb_tests_obligations.svh"
 
   // SMOKE
   task automatic test_smoke();
@@ -334,7 +335,7 @@ class hn_tests;
     // a small MWR credit pool lets a test stop memory writes at once
     if (name inside {"hn_err_no_credit", "hn_pools_full", "hn_wb_waits_for_tracker"}) env.mwr_credits.pool = 2;
     // outbound pools are handed out at link-up, so back-pressure is set before it
-    if (name inside {"hn_random", "hn_random_errors", "hn_reset_traffic"}) begin
+    if (name inside {"hn_random", "hn_random_errors", "hn_random_wb_data", "hn_reset_traffic"}) begin
       env.set_backpressure(1, 6, 20);
       env.mem.jitter = 40;
     end
@@ -394,6 +395,9 @@ class hn_tests;
       "hn_wb_waits_for_tracker": test_wb_waits_for_tracker();
       "hn_err_mem_read_restore": test_err_mem_read_restore();
       "hn_err_shared_data": test_err_shared_data();
+      "hn_snoop_data_while_writeback_waits": test_snoop_data_while_writeback_waits();
+      "hn_err_snoop_data_near_writeback": test_err_snoop_data_near_writeback();
+      "hn_random_wb_data": test_random_wb_data(env.sf_sets > 64 ? 12_000 : 30_000);
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     finish();
