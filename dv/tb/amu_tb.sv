@@ -165,6 +165,9 @@ module amu_tb
       #1;
       // credit output as it stands before this cycle's inputs are driven
       env.early_fab_req_credit = fab_req_credit;
+      env.home.early_gnt_credit = home_gnt_credit;
+      env.home.early_rsp_credit = home_rsp_credit;
+      env.home.early_snp_credit = home_snp_credit;
       env.drive();
       drive_inputs();
       @(negedge clk);

@@ -34,12 +34,15 @@ class amu_tb_env;
   int unsigned                          stray_cycle;
   // Flits sent without a credit while the fabric holds none, in a window of
   // cycles. One goes out only in a cycle in which the unit returns no credit,
-  // so the fabric's count and the unit's agree that none is held.
+  // so the fabric's count and the unit's agree that none is held. With
+  // stray_on_credit it goes out only in a cycle in which the unit returns
+  // one, which the fabric may use from the next cycle.
   amu_req_flit_t                        stray_queue[$];
   int unsigned                          stray_from;
   int unsigned                          stray_until;
   int unsigned                          stray_sent_cycles[$];
   bit                                   stray_now;
+  bit                                   stray_on_credit;  // strays go only in a credit return cycle
   logic                                 early_fab_req_credit;
 
   // DUT INPUTS
@@ -136,7 +139,7 @@ class amu_tb_env;
     end
     stray_now = 1'b0;
     if (stray_queue.size() > 0 && rst_n && cycle >= stray_from && cycle <= stray_until &&
-        !i_fab_req_valid && drv.credits == 0 && early_fab_req_credit === 1'b0) begin
+        !i_fab_req_valid && drv.credits == 0 && early_fab_req_credit === stray_on_credit) begin
       amu_req_flit_t flit = stray_queue.pop_front();
       stray_now = 1'b1;
       stray_sent_cycles.push_back(cycle);
@@ -227,9 +230,9 @@ class amu_tb_env;
       if (o_fab_req_credit && (!o_fab_link_up || !fab_link_q))
         tb_fail($sformatf(
                 "request credit returned before the cycle after link-up rose, cycle %0d", cycle));
-      if (stray_now && o_fab_req_credit)
+      if (stray_now && o_fab_req_credit !== stray_on_credit)
         tb_fail($sformatf(
-                "request credit output rose within cycle %0d after a flit without a credit was driven, so the cycle cannot be classified",
+                "request credit output changed within cycle %0d after a flit without a credit was driven, so the cycle cannot be classified",
                 cycle
                 ));
       drv.sample(cycle, o_fab_req_credit, o_fab_link_up);

@@ -239,6 +239,28 @@ class amu_home_model;
   int unsigned comp_retries;
   amu_comp_write_t comp_writes[line_addr_t][$];
 
+  // Beats sent without a credit while the home holds none on the channel,
+  // each in a cycle in which the unit returns a credit on it, or with
+  // stray_on_credit clear in one in which it returns none. A GNT beat
+  // carries a fetch id with no ReadUnique outstanding, an RSP beat a WbAck
+  // of a writeback id that is free, and neither changes any state.
+  logic early_gnt_credit;  // credit outputs before this cycle's inputs
+  logic early_rsp_credit;
+  logic early_snp_credit;
+  line_addr_t stray_snp_q[$];
+  int unsigned stray_gnt_q[$];
+  int unsigned stray_rsp_q[$];
+  int unsigned stray_from;
+  int unsigned stray_until;
+  bit stray_on_credit = 1'b1;
+  int unsigned stray_snp_cycles[$];
+  int unsigned stray_gnt_cycles[$];
+  int unsigned stray_rsp_cycles[$];
+  int unsigned stray_snp_line[line_addr_t];  // the cycle it went out
+  bit stray_gnt_now;
+  bit stray_rsp_now;
+  bit stray_snp_now;
+
   // pins
   logic gnt_valid;
   amu_home_gnt_flit_t gnt_flit;
@@ -380,10 +402,16 @@ class amu_home_model;
     gnt_valid = 1'b0;
     rsp_valid = 1'b0;
     snp_valid = 1'b0;
+    stray_gnt_now = 1'b0;
+    stray_rsp_now = 1'b0;
+    stray_snp_now = 1'b0;
     rx_req.drive(cycle, link_seen);
     rx_wb.drive(cycle, link_seen);
     rx_srsp.drive(cycle, link_seen);
-    if (!link_seen) return;
+    if (!link_seen) begin
+      drive_strays(cycle);
+      return;
+    end
     drive_competitor(cycle);
 
     // snoop first, so a WbAck ready in the same cycle waits for its answer
@@ -473,6 +501,47 @@ class amu_home_model;
         rsp_q.delete(i);
         break;
       end
+    end
+    drive_strays(cycle);
+  endfunction
+
+  function void drive_strays(int unsigned cycle);
+    if (cycle < stray_from || cycle > stray_until) return;
+    if (stray_snp_q.size() != 0 && !snp_valid && snp_credits == 0 &&
+        early_snp_credit === stray_on_credit) begin
+      line_addr_t line = stray_snp_q.pop_front();
+      snp_valid = 1'b1;
+      snp_flit.line_addr = line;
+      stray_snp_line[line] = cycle;
+      stray_snp_cycles.push_back(cycle);
+      stray_snp_now = 1'b1;
+      tb_trace(cycle, $sformatf("home Snoop line 0x%011h without a credit", line));
+    end
+    if (stray_gnt_q.size() != 0 && !gnt_valid && gnt_credits == 0 &&
+        early_gnt_credit === stray_on_credit) begin
+      int unsigned id = stray_gnt_q.pop_front();
+      if (fetch_state[id] != HF_FREE)
+        violation($sformatf("Grant without a credit planned for outstanding fetch id %0d", id), cycle);
+      gnt_valid = 1'b1;
+      gnt_flit.id = fetch_id_t'(id);
+      gnt_flit.error = 1'b0;
+      gnt_flit.data = {8{rand64()}};
+      stray_gnt_cycles.push_back(cycle);
+      stray_gnt_now = 1'b1;
+      tb_trace(cycle, $sformatf("home Grant id %0d without a credit", id));
+    end
+    if (stray_rsp_q.size() != 0 && !rsp_valid && rsp_credits == 0 &&
+        early_rsp_credit === stray_on_credit) begin
+      int unsigned id = stray_rsp_q.pop_front();
+      if (wb_busy[id])
+        violation($sformatf("WbAck without a credit planned for outstanding writeback id %0d", id),
+                  cycle);
+      rsp_valid = 1'b1;
+      rsp_flit.kind = HRSP_WB_ACK;
+      rsp_flit.id = home_id_t'(id);
+      stray_rsp_cycles.push_back(cycle);
+      stray_rsp_now = 1'b1;
+      tb_trace(cycle, $sformatf("home WbAck id %0d without a credit", id));
     end
   endfunction
 
@@ -653,6 +722,11 @@ class amu_home_model;
     rx_wb.post_sample();
     rx_srsp.post_sample();
 
+    if ((stray_gnt_now && gnt_credit !== stray_on_credit) ||
+        (stray_rsp_now && rsp_credit !== stray_on_credit) ||
+        (stray_snp_now && snp_credit !== stray_on_credit))
+      violation({"credit output changed within the cycle of a beat sent without a credit, ",
+                 "so the cycle cannot be classified"}, cycle);
     if ((gnt_credit || rsp_credit || snp_credit) && (!link_up || !link_seen))
       violation("credit returned before the cycle after link-up rose", cycle);
     if (gnt_credit && ++gnt_credits > int'(cfg.gnt_credits))
@@ -882,6 +956,13 @@ class amu_home_model;
     amu_snp_out_t snp;
     int unsigned latency;
     int unsigned waited;
+    if (!snp_out.exists(line) && stray_snp_line.exists(line))
+      violation($sformatf(
+                "%s for line 0x%011h, whose Snoop was sent without a credit in cycle %0d",
+                what,
+                line,
+                stray_snp_line[line]
+                ), cycle);
     if (!snp_out.exists(line))
       violation($sformatf("%s for line 0x%011h never snooped", what, line), cycle);
     snp = snp_out[line];

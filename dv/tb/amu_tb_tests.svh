@@ -357,6 +357,7 @@ class amu_tb_tests;
   `include "amu_tb_tests_snoop_drain.svh"
   `include "amu_tb_tests_evict.svh"
   `include "amu_tb_tests_progress.svh"
+  `include "amu_tb_tests_credit_hit.svh"
   // TESTS
   task automatic run(string name);
     case (name)
@@ -458,6 +459,13 @@ class amu_tb_tests;
       "snoop_during_drain": test_snoop_during_drain();
       "snoop_grantack_contention": test_snoop_grantack_contention();
       "snoop_progress_boundary": test_snoop_progress_boundary();
+      "credit_return_cycle_request": test_credit_return_cycle_request();
+      "credit_return_cycle_snoop": test_credit_return_cycle_snoop();
+      "credit_return_cycle_grant": test_credit_return_cycle_grant();
+      "credit_return_cycle_rsp": test_credit_return_cycle_rsp();
+      "hit_beside_fill": test_hit_beside_fill();
+      "hit_run_beside_fill": test_hit_run_beside_fill();
+      "hit_beside_snoop": test_hit_beside_snoop();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask

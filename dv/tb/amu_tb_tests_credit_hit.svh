@@ -1,0 +1,632 @@
+  // REQUEST FLIT IN A CREDIT RETURN CYCLE
+  // A credit returned in cycle t can be used from t+1, so a flit that goes
+  // out in t while the fabric holds none must be dropped like any flit sent
+  // without a credit. The first case is the first initial credit after
+  // link-up, the second a credit freed by a response while the ingress FIFO
+  // is full. +CREDIT_CYCLE=0 moves every flit to a cycle without a credit
+  // return, which the unit already handles, as a check of the bench.
+  task automatic test_credit_return_cycle_request();
+    bit on_credit = knob("CREDIT_CYCLE", 1) != 0;
+    int b = bar_id(5);
+    int unsigned kinds[$] = '{0, 2, 4};
+    line_addr_t line;
+    start();
+    env.sink.resize(16);
+    line = fresh_line();
+    send(mk(OP_OR, SIZE_8B, addr_of(line, 0), 64'd0));
+    wait_quiet();
+    if (cfg.sync_en) kinds.push_back(1);
+    env.stray_on_credit = on_credit;
+
+    // first initial credit
+    foreach (kinds[k]) begin
+      int unsigned strays_before = env.stray_sent_cycles.size();
+      int unsigned credit_cycle;
+      env.reset_request = 1'b1;
+      wait_cycles(4);
+      env.release_request = 1'b1;
+      wait_cycles(1);
+      credit_cycle = env.release_cycle + (on_credit ? 4 : 3);
+      env.stray_queue.push_back(stray_flit(kinds[k], line, b));
+      env.stray_from  = credit_cycle;
+      env.stray_until = credit_cycle;
+      wait_link_up();
+      wait_cycles(3);
+      if (env.stray_queue.size() != 0 || env.stray_sent_cycles.size() == strays_before ||
+          env.stray_sent_cycles[$] != credit_cycle ||
+          env.drv.first_credit_cycle != env.release_cycle + 4)
+        tb_fail($sformatf(
+                "link-up round %0d: flit without a credit not sent in cycle %0d (first request credit in cycle %0d)",
+                k,
+                credit_cycle,
+                env.drv.first_credit_cycle
+                ));
+      if (cfg.sync_en) bar_setup(b, 1'b1, 3);
+      stray_settle($sformatf("%s in cycle %0d after rst_ni rose", stray_kinds(kinds[k], 1),
+                             credit_cycle - env.release_cycle), strays_before);
+      stray_after(b, 40);
+      $display("INFO %s without a credit in cycle %0d, rst_ni rose in cycle %0d, dropped",
+               stray_kinds(kinds[k], 1), credit_cycle, env.release_cycle);
+    end
+
+    // a credit freed by a response, with the FIFO full
+    for (int round = 0; round < 2; round++) begin
+      int unsigned strays_before = env.stray_sent_cycles.size();
+      line_addr_t hot = fresh_line();
+      send(mk(OP_OR, SIZE_8B, addr_of(hot, 0), 64'd0));
+      wait_quiet();
+      env.sink.set_backpressure(0, 0, 0, 0);
+      for (int i = 0; i < cfg.entries + 2 * REQ_CREDITS + 24; i++)
+      send((cfg.sync_en && i % 3 == 1) ? arrive(b) : random_op(hot, 60));
+      need_ingress_full($sformatf("credit round %0d", round));
+      for (int k = 0; k < 6; k++) begin
+        int unsigned sent = env.stray_sent_cycles.size();
+        int unsigned released = env.cycle;
+        env.stray_queue.push_back(stray_flit(kinds[(round + k) % kinds.size()], hot, b));
+        env.stray_from  = env.cycle;
+        env.stray_until = env.cycle + 400;
+        env.sink.used--;
+        env.sink.owed++;
+        while (env.stray_sent_cycles.size() == sent) begin
+          @(env.tick);
+          if (env.cycle > released + 400)
+            tb_fail($sformatf(
+                    "credit round %0d: no request credit came back while the fabric held none", round));
+        end
+        wait_cycles(12);
+      end
+      env.sink.set_backpressure(100, 0, 0, 0);
+      stray_settle($sformatf("credit round %0d", round), strays_before);
+      stray_after(b, 40);
+    end
+    env.stray_on_credit = 1'b0;
+    if (on_credit) $display("INFO %0d flits sent without a credit, each in a cycle the unit returned one, none answered",
+                            env.stray_sent_cycles.size());
+    else $display("INFO %0d flits sent without a credit, none in a credit return cycle, none answered",
+                  env.stray_sent_cycles.size());
+    finish();
+  endtask
+
+  // HOME BEATS IN A CREDIT RETURN CYCLE
+  // The home holds no credit on a channel from link-up until our first
+  // credit on it, and again once every credit is spent. A beat sent in the
+  // cycle a credit comes back is sent without one, so it must be dropped
+  // with PROTOCOL set and no credit for it.
+  // With +CREDIT_CYCLE=0 the beat goes out in the link-up cycle instead, one
+  // cycle before the first credit.
+  task automatic home_stray_at_link_up(string channel);
+    int unsigned credit_cycle;
+    int unsigned sent;
+    line_addr_t line = fresh_line();
+    env.home.stray_on_credit = knob("CREDIT_CYCLE", 1) != 0;
+    env.reset_request = 1'b1;
+    wait_cycles(4);
+    env.release_request = 1'b1;
+    wait_cycles(1);
+    credit_cycle = env.release_cycle + (env.home.stray_on_credit ? 4 : 3);
+    env.home.stray_from = credit_cycle;
+    env.home.stray_until = credit_cycle;
+    sent = env.home.stray_snp_cycles.size() + env.home.stray_gnt_cycles.size() +
+        env.home.stray_rsp_cycles.size();
+    case (channel)
+      "SNP": env.home.stray_snp_q.push_back(line);
+      "GNT": env.home.stray_gnt_q.push_back(cfg.fetch_slots - 1);
+      default: env.home.stray_rsp_q.push_back(cfg.wb_ids - 1);
+    endcase
+    wait_link_up();
+    wait_cycles(3);
+    if (env.home.stray_snp_q.size() + env.home.stray_gnt_q.size() + env.home.stray_rsp_q.size() != 0 ||
+        sent == env.home.stray_snp_cycles.size() + env.home.stray_gnt_cycles.size() +
+        env.home.stray_rsp_cycles.size())
+      tb_fail($sformatf("%s beat without a credit not sent in cycle %0d, rst_ni rose in cycle %0d",
+                        channel, credit_cycle, env.release_cycle));
+    env.home.stray_from = 0;
+    env.home.stray_until = 0;
+    wait_cycles(40);
+    check_home_credits({channel, " beat without a credit at link-up"});
+    expect_protocol_bit(1'b1, {channel, " beat without a credit at link-up"});
+    if (channel == "SNP") begin
+      amu_srsp_kind_e kind;
+      snoop_and_wait(line, env.cycle + 1, SNP_ANY, kind);
+    end
+    $display("INFO %s beat without a credit in cycle %0d, rst_ni rose in cycle %0d, dropped", channel,
+             credit_cycle, env.release_cycle);
+  endtask
+
+  task automatic check_home_credits(string what);
+    if (env.home.snp_credits != int'(SNP_CREDITS) || env.home.gnt_credits != int'(cfg.gnt_credits) ||
+        env.home.rsp_credits != int'(HRSP_CREDITS))
+      tb_fail($sformatf(
+              "%s: home holds %0d SNP, %0d GNT and %0d RSP credits, expected %0d, %0d and %0d",
+              what,
+              env.home.snp_credits,
+              env.home.gnt_credits,
+              env.home.rsp_credits,
+              SNP_CREDITS,
+              cfg.gnt_credits,
+              HRSP_CREDITS
+              ));
+  endtask
+
+  // Four Snoops spend every SNP credit. A fifth goes out when the first
+  // credit comes back. In odd rounds it names a dirty held line, which must
+  // stay held, so later ops to it hit without a ReadUnique.
+  // The home holds no credit only in the cycle the first one comes back, so
+  // +CREDIT_CYCLE=0 runs the link-up case alone.
+  task automatic test_credit_return_cycle_snoop();
+    int unsigned rounds = (knob("CREDIT_CYCLE", 1) != 0) ? knob("ROUNDS", 6) : 0;
+    protocol_errors_sent = 1'b1;
+    start();
+    need_snoop_credits();
+    reg_write(REG_ERR_STATUS, 32'h7F);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      line_addr_t lines = fresh_block(SNP_CREDITS);
+      line_addr_t stray_line = fresh_line();
+      int unsigned t;
+      int unsigned sent = env.home.stray_snp_cycles.size();
+      int unsigned ru_before;
+      amu_srsp_kind_e kind;
+      string state_text = "free";
+      if (round % 2 == 1) begin
+        amu_op op = mk(OP_ADD, SIZE_8B, addr_of(stray_line, 8 * (round % 8)), 64'd5);
+        state_text = "dirty, held";
+        send(op);
+        wait_response(op);
+        wait_held(stray_line);
+      end
+      need_snoop_credits();
+      t = env.cycle + 2;
+      for (int i = 0; i < SNP_CREDITS; i++) env.home.snoop_at(lines + i, t + i, SNP_ANY);
+      env.home.stray_snp_q.push_back(stray_line);
+      env.home.stray_from = t + SNP_CREDITS;
+      env.home.stray_until = t + 200;
+      for (int i = 0; i < SNP_CREDITS; i++) wait_answer(lines + i, t);
+      while (env.home.stray_snp_cycles.size() == sent) begin
+        @(env.tick);
+        if (env.cycle > t + 200)
+          tb_fail($sformatf("round %0d: the Snoop without a credit was not sent", round));
+      end
+      $display("INFO round %0d: Snoops in cycles %0d to %0d, first answer in cycle %0d, Snoop of line 0x%011h (%s) without a credit in cycle %0d",
+               round, t, t + SNP_CREDITS - 1, env.home.snp_answer_cycle[lines], stray_line,
+               state_text, env.home.stray_snp_cycles[$]);
+      wait_cycles(40);
+      check_home_credits($sformatf("round %0d", round));
+      expect_protocol_bit(1'b1, $sformatf("round %0d, a Snoop in a credit return cycle", round));
+
+      // the dropped Snoop left the line as it was
+      ru_before = env.home.ru_count;
+      if (round % 2 == 1) begin
+        amu_op op = mk(OP_OR, SIZE_8B, addr_of(stray_line, 8 * (round % 8)), 64'd0);
+        send(op);
+        wait_response(op);
+        if (env.home.ru_count != ru_before)
+          tb_fail($sformatf("round %0d: line 0x%011h fetched again after a Snoop without a credit",
+                            round, stray_line));
+        snoop_and_wait(stray_line, env.cycle + 1, SNP_HELD, kind);
+        if (kind != SRSP_SNP_RESP_DATA)
+          tb_fail($sformatf("round %0d: dirty line 0x%011h answered %s", round, stray_line,
+                            srsp_name(kind)));
+      end else snoop_and_wait(stray_line, env.cycle + 1, SNP_ANY, kind);
+      expect_protocol_bit(1'b0, $sformatf("round %0d, the Snoop sent again on a credit", round));
+    end
+
+    home_stray_at_link_up("SNP");
+    snoop_summary();
+    finish();
+  endtask
+
+  // GNT credits come back only after the GrantAck, so the home keeps every
+  // SRSP credit it hands out for a long time and the GrantAcks wait. Eight
+  // Grants then spend every GNT credit, and a Grant with an id that has no
+  // ReadUnique outstanding goes out when the first credit comes back. Sent
+  // on a credit it would be dropped and its credit returned, so only the
+  // credit count tells the two apart.
+  task automatic test_credit_return_cycle_grant();
+    int unsigned rounds = knob("ROUNDS", 3);
+    protocol_errors_sent = 1'b1;
+    start();
+    env.sink.resize(32);
+    cfg.grant_latency_min = 30;
+    cfg.grant_latency_max = 30;
+    reg_write(REG_ERR_STATUS, 32'h7F);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      line_addr_t warm = fresh_block(cfg.home_srsp_entries);
+      line_addr_t lines = fresh_block(cfg.gnt_credits);
+      int unsigned grants;
+      int unsigned sent = env.home.stray_gnt_cycles.size();
+      int unsigned limit;
+
+      // every SRSP credit held by a GrantAck for 300 cycles
+      env.home.rx_srsp.hold_min = 300;
+      env.home.rx_srsp.hold_max = 300;
+      for (int i = 0; i < cfg.home_srsp_entries; i++)
+      send(mk(OP_ADD, SIZE_8B, addr_of(warm + i, 0), 64'd1));
+      wait_quiet();
+      wait_cycles(4);
+      env.home.rx_srsp.hold_min = 0;
+      if (env.home.rx_srsp.dut_credits != 0)
+        tb_fail($sformatf("round %0d: the unit still holds %0d SRSP credits", round,
+                          env.home.rx_srsp.dut_credits));
+
+      grants = env.home.grant_count;
+      for (int i = 0; i < cfg.gnt_credits; i++)
+      send(mk(OP_ADD, SIZE_8B, addr_of(lines + i, 8), 64'd2));
+      limit = env.cycle + 200;
+      while (env.home.grant_count != grants + cfg.gnt_credits) begin
+        @(env.tick);
+        if (env.cycle > limit) tb_fail($sformatf("round %0d: Grants not sent", round));
+      end
+      if (env.home.gnt_credits != 0)
+        tb_fail($sformatf("round %0d: home holds %0d GNT credits after %0d Grants without GrantAck",
+                          round, env.home.gnt_credits, cfg.gnt_credits));
+      env.home.stray_gnt_q.push_back(cfg.fetch_slots - 1 - round);
+      env.home.stray_on_credit = knob("CREDIT_CYCLE", 1) != 0;
+      env.home.stray_from = env.cycle;
+      env.home.stray_until = env.cycle + 1000;
+      while (env.home.stray_gnt_cycles.size() == sent) begin
+        @(env.tick);
+        if (env.cycle > env.home.stray_until)
+          tb_fail($sformatf("round %0d: the Grant without a credit was not sent", round));
+      end
+      $display("INFO round %0d: %0d Grants without GrantAck up to cycle %0d, Grant id %0d without a credit in cycle %0d",
+               round, cfg.gnt_credits, env.home.grant_cycle[lines+cfg.gnt_credits-1],
+               cfg.fetch_slots - 1 - round, env.home.stray_gnt_cycles[$]);
+      wait_quiet();
+      wait_home_idle();
+      wait_cycles(40);
+      check_home_credits($sformatf("round %0d", round));
+      expect_protocol_bit(1'b1, $sformatf("round %0d, a Grant in a credit return cycle", round));
+    end
+
+    home_stray_at_link_up("GNT");
+    finish();
+  endtask
+
+  // RSP credits come back at once, so the home cannot run out of them by
+  // sending. It holds none only from link-up to our first RSP credit.
+  task automatic test_credit_return_cycle_rsp();
+    protocol_errors_sent = 1'b1;
+    start();
+    reg_write(REG_ERR_STATUS, 32'h7F);
+    for (int round = 0; round < 3; round++) begin
+      amu_traffic t = new();
+      home_stray_at_link_up("RSP");
+      t.ops = 300;
+      t.base = fresh_block(t.pool);
+      t.error_percent = 0;
+      traffic(t);
+      wait_quiet();
+      wait_home_idle();
+      expect_protocol_bit(1'b0, $sformatf("round %0d, traffic after the dropped WbAck", round));
+    end
+    $display("INFO %0d WriteBack and %0d Evict answered by WbAck after the dropped ones",
+             env.home.writeback_count, env.home.evict_count);
+    finish();
+  endtask
+
+  // HIT LATENCY BESIDE FILLS AND SNOOPS
+  // A hit is held to the 6-cycle target when its line is held, no older
+  // request to its line is unanswered at its arrival, and the unit holds a
+  // response credit from its arrival to its answer. A late hit is let off
+  // only when every cycle from its cycle 6 to its answer carried the
+  // response of an older request, since only then was a response waiting
+  // ahead of it. An idle cycle there, or one taken by a younger request,
+  // shows that it was late on its own.
+  localparam int unsigned HIT_TARGET = 6;
+  bit port_watch_on;
+  int unsigned port_owner[int unsigned];  // arrival of the request answered in a cycle
+  amu_op case_ops[$];  // every request of the running case
+
+  task automatic watch_rsp_port();
+    while (port_watch_on) begin
+      @(env.tick);
+      if (env.o_fab_rsp_valid) begin
+        bit [15:0] key = {env.o_fab_rsp_flit.src, env.o_fab_rsp_flit.txn};
+        port_owner[env.cycle-1] = '1;
+        foreach (case_ops[i])
+        if (case_ops[i].have_rsp && case_ops[i].rsp_cycle == env.cycle - 1 &&
+            {case_ops[i].flit.src, case_ops[i].flit.txn} == key)
+          port_owner[env.cycle-1] = case_ops[i].arrival;
+      end
+    end
+  endtask
+
+  function string plus(int value);
+    return (value < 0) ? $sformatf("%0d", value) : $sformatf("+%0d", value);
+  endfunction
+
+  task automatic start_watch();
+    no_rsp_credit.delete();
+    port_owner.delete();
+    case_ops.delete();
+    credit_watch_on = 1'b1;
+    port_watch_on = 1'b1;
+    fork
+      watch_rsp_credits();
+      watch_rsp_port();
+    join_none
+  endtask
+
+  task automatic stop_watch();
+    credit_watch_on = 1'b0;
+    port_watch_on = 1'b0;
+    wait_cycles(2);
+  endtask
+
+  function void send_watched(amu_op op, int unsigned at);
+    case_ops.push_back(op);
+    send(op, at);
+  endfunction
+
+  // Returns 1 when the hit is held to the target. Otherwise the note gives
+  // the reason.
+  function bit judge_hit(amu_op h, output int unsigned latency, output string note);
+    bit ahead_only = 1'b1;
+    latency = h.rsp_cycle - h.arrival;
+    note = "";
+    if (!h.have_rsp) begin
+      note = "no response";
+      return 1'b0;
+    end
+    foreach (case_ops[j]) begin
+      if (case_ops[j] == h || line_of(case_ops[j].flit.addr) != line_of(h.flit.addr)) continue;
+      if (case_ops[j].arrival < h.arrival &&
+          (!case_ops[j].have_rsp || case_ops[j].rsp_cycle >= h.arrival)) begin
+        note = "older request to its line unanswered";
+        return 1'b0;
+      end
+    end
+    for (int unsigned c = h.arrival; c <= h.rsp_cycle; c++)
+    if (no_rsp_credit.exists(c)) begin
+      note = "no response credit";
+      return 1'b0;
+    end
+    if (latency <= HIT_TARGET) return 1'b1;
+    for (int unsigned c = h.arrival + HIT_TARGET; c < h.rsp_cycle; c++)
+    if (!port_owner.exists(c) || port_owner[c] >= h.arrival) ahead_only = 1'b0;
+    if (ahead_only) note = "behind older responses";
+    return !ahead_only;
+  endfunction
+
+  function string port_text(amu_op h);
+    string s = "";
+    for (int unsigned c = h.arrival; c <= h.rsp_cycle; c++)
+    s = {s, (c == h.rsp_cycle) ? "H" : !port_owner.exists(c) ? "." :
+         (port_owner[c] < h.arrival) ? "o" : "y"};
+    return s;
+  endfunction
+
+  typedef struct {
+    int unsigned held;
+    int unsigned worst;
+    int unsigned late;
+    int unsigned let_off;
+    int unsigned excluded;
+  } amu_hit_tally_t;
+
+  function void tally_hit(ref amu_hit_tally_t tally, input amu_op h, input string where);
+    int unsigned latency;
+    string note;
+    if (!judge_hit(h, latency, note)) begin
+      if (note == "behind older responses") tally.let_off++;
+      else tally.excluded++;
+      $display("INFO %s: %s answered after %0d cycles, not held to the target (%s), port %s",
+               where, h.describe(), latency, note, port_text(h));
+      return;
+    end
+    tally.held++;
+    if (latency > tally.worst) tally.worst = latency;
+    if (latency > HIT_TARGET) begin
+      tally.late++;
+      $display("INFO %s: %s answered after %0d cycles, target %0d, port from its arrival %s",
+               where, h.describe(), latency, HIT_TARGET, port_text(h));
+    end
+  endfunction
+
+  task automatic hold_lines(line_addr_t base, int unsigned n);
+    for (int i = 0; i < n; i++) send(mk(OP_OR, SIZE_8B, addr_of(base + i, 0), 64'd0));
+    wait_quiet();
+    for (int i = 0; i < n; i++) wait_held(base + i);
+  endtask
+
+  // The hit lines stay held through the case, so no give-back of them.
+  task automatic check_still_held(line_addr_t base, int unsigned n, int unsigned since, string where);
+    for (int i = 0; i < n; i++) begin
+      int unsigned first;
+      if (env.home.state_of(base + i) != HL_HELD ||
+          giveback_count(base + i, since, env.cycle + 1, WB_WRITEBACK, first) != 0 ||
+          giveback_count(base + i, since, env.cycle + 1, WB_EVICT, first) != 0)
+        tb_fail($sformatf("%s: hit line 0x%011h given back during the case", where, base + i));
+    end
+  endtask
+
+  function void case_summary(string test, ref amu_hit_tally_t tally);
+    $display("INFO %s: %0d hits held to the target, worst %0d cycles, %0d late, %0d let off behind older responses, %0d not under the target's conditions",
+             test, tally.held, tally.worst, tally.late, tally.let_off, tally.excluded);
+    tb_measure({test, "_worst_hit_cycles"}, $sformatf("%0d", tally.worst));
+  endfunction
+
+  // Eight held lines. One to four ADDs to a new line wait for its Grant,
+  // which comes 20 cycles after the ReadUnique, and one hit is sent at an
+  // offset from the Grant.
+  task automatic test_hit_beside_fill();
+    int shift = int'(knob("SHIFT", 0));
+    int unsigned repeats = knob("REPEATS", 2);
+    line_addr_t held;
+    amu_hit_tally_t total = '{default: 0};
+    int unsigned since;
+    start();
+    need_snoop_credits();
+    env.sink.resize(64);
+    held = fresh_block(8);
+    hold_lines(held, 8);
+    since = env.cycle;
+    for (int unsigned count = 1; count <= 4; count++) begin
+      for (int offset = -4; offset <= 8; offset++) begin
+        amu_hit_tally_t tally = '{default: 0};
+        string where = $sformatf("%0d ADDs to the filled line, hit at Grant%s", count, plus(offset + shift));
+        for (int unsigned r = 0; r < repeats; r++) begin
+          line_addr_t fill_line = fresh_line();
+          int unsigned t0 = env.cycle + 2;
+          int unsigned ru;
+          int unsigned grant;
+          amu_op hit;
+          env.home.line_latency[fill_line] = 20;
+          start_watch();
+          for (int unsigned i = 0; i < count; i++)
+          send_watched(mk(OP_ADD, SIZE_8B, addr_of(fill_line, 8 * i), 64'(i + 1)), t0 + i);
+          wait_ru(fill_line, ru);
+          grant = ru + 20;
+          hit = hit_op(held + (count * 13 + offset + 4 + r) % 8, count * 100 + offset + 4 + r);
+          send_watched(hit, grant + offset + shift);
+          wait_quiet();
+          stop_watch();
+          if (env.home.grant_cycle[fill_line] != grant || hit.arrival != grant + offset + shift)
+            tb_fail($sformatf("%s: Grant in cycle %0d, planned %0d, hit sent in cycle %0d, planned %0d",
+                              where, env.home.grant_cycle[fill_line], grant, hit.arrival,
+                              grant + offset + shift));
+          tally_hit(tally, hit, where);
+          give_back(fill_line);
+        end
+        $display("INFO %s: worst %0d cycles over %0d hits held to the target", where, tally.worst,
+                 tally.held);
+        total.held += tally.held;
+        total.late += tally.late;
+        total.let_off += tally.let_off;
+        total.excluded += tally.excluded;
+        if (tally.worst > total.worst) total.worst = tally.worst;
+      end
+    end
+    check_still_held(held, 8, since, "hit_beside_fill");
+    case_summary("hit_beside_fill", total);
+    finish();
+    if (total.held == 0) tb_fail("no hit met the target's conditions");
+    if (total.late != 0)
+      tb_fail($sformatf("%0d hits beside a fill answered after more than %0d cycles, worst %0d",
+                        total.late, HIT_TARGET, total.worst));
+  endtask
+
+  // Forty held lines. Six ADDs to a new line wait for its Grant, 30 cycles
+  // after the ReadUnique, and a run of twelve hits to twelve held lines
+  // starts at an offset from the Grant.
+  task automatic test_hit_run_beside_fill();
+    int shift = int'(knob("SHIFT", 0));
+    int unsigned run = 12;
+    int unsigned lines = 40;
+    line_addr_t held;
+    amu_hit_tally_t total = '{default: 0};
+    int unsigned since;
+    int unsigned turn = 0;
+    start();
+    need_snoop_credits();
+    env.sink.resize(64);
+    if (cfg.lines - cfg.evict_low_water < lines + 1)
+      tb_fail($sformatf("hit_run_beside_fill needs %0d lines held without eviction", lines + 1));
+    held = fresh_block(lines);
+    hold_lines(held, lines);
+    since = env.cycle;
+    for (int first = -14; first <= 3; first++) begin
+      amu_hit_tally_t tally = '{default: 0};
+      string where = $sformatf("run of %0d hits from Grant%s", run, plus(first + shift));
+      line_addr_t fill_line = fresh_line();
+      int unsigned t0 = env.cycle + 2;
+      int unsigned ru;
+      int unsigned grant;
+      amu_op hits[$];
+      string text = "";
+      env.home.line_latency[fill_line] = 30;
+      start_watch();
+      for (int unsigned i = 0; i < 6; i++)
+      send_watched(mk(OP_ADD, SIZE_8B, addr_of(fill_line, 8 * i), 64'(i + 1)), t0 + i);
+      wait_ru(fill_line, ru);
+      grant = ru + 30;
+      for (int unsigned k = 0; k < run; k++) begin
+        hits.push_back(hit_op(held + turn % lines, turn));
+        turn++;
+        send_watched(hits[k], grant + first + shift + k);
+      end
+      wait_quiet();
+      stop_watch();
+      if (env.home.grant_cycle[fill_line] != grant)
+        tb_fail($sformatf("%s: Grant in cycle %0d, planned %0d", where,
+                          env.home.grant_cycle[fill_line], grant));
+      foreach (hits[k]) begin
+        if (hits[k].arrival != grant + first + shift + k)
+          tb_fail($sformatf("%s: hit %0d sent in cycle %0d, planned %0d", where, k,
+                            hits[k].arrival, grant + first + shift + k));
+        tally_hit(tally, hits[k], $sformatf("%s, hit %0d", where, k));
+      end
+      $display("INFO %s: latencies%s, worst %0d over %0d hits held to the target", where,
+               latency_list(hits), tally.worst, tally.held);
+      total.held += tally.held;
+      total.late += tally.late;
+      total.let_off += tally.let_off;
+      total.excluded += tally.excluded;
+      if (tally.worst > total.worst) total.worst = tally.worst;
+      give_back(fill_line);
+    end
+    check_still_held(held, lines, since, "hit_run_beside_fill");
+    case_summary("hit_run_beside_fill", total);
+    finish();
+    if (total.held == 0) tb_fail("no hit met the target's conditions");
+    if (total.late != 0)
+      tb_fail($sformatf("%0d hits of a run beside a fill answered after more than %0d cycles, worst %0d",
+                        total.late, HIT_TARGET, total.worst));
+  endtask
+
+  // Eight held lines and a ninth, written once, that the home snoops. A hit
+  // to one of the eight is sent at an offset from the Snoop.
+  task automatic test_hit_beside_snoop();
+    int shift = int'(knob("SHIFT", 0));
+    int unsigned repeats = knob("REPEATS", 3);
+    line_addr_t held;
+    amu_hit_tally_t total = '{default: 0};
+    int unsigned since;
+    start();
+    need_snoop_credits();
+    env.sink.resize(64);
+    held = fresh_block(8);
+    hold_lines(held, 8);
+    since = env.cycle;
+    for (int offset = -3; offset <= 8; offset++) begin
+      amu_hit_tally_t tally = '{default: 0};
+      string where = $sformatf("hit at Snoop%s", plus(offset + shift));
+      for (int unsigned r = 0; r < repeats; r++) begin
+        line_addr_t victim = fresh_line();
+        amu_op warm = mk(OP_ADD, SIZE_8B, addr_of(victim, 8 * (r % 8)), 64'd7);
+        amu_op hit;
+        int unsigned s;
+        send(warm);
+        wait_response(warm);
+        wait_held(victim);
+        s = env.cycle + 8;
+        start_watch();
+        env.home.snoop_at(victim, s, SNP_HELD);
+        hit = hit_op(held + (offset + 3 + r) % 8, offset * 10 + r);
+        send_watched(hit, s + offset + shift);
+        wait_quiet();
+        wait_answer(victim, s);
+        stop_watch();
+        if (env.home.snp_sent_cycle[victim] != s || hit.arrival != s + offset + shift)
+          tb_fail($sformatf("%s: Snoop in cycle %0d, planned %0d, hit sent in cycle %0d, planned %0d",
+                            where, env.home.snp_sent_cycle[victim], s, hit.arrival,
+                            s + offset + shift));
+        tally_hit(tally, hit, where);
+      end
+      $display("INFO %s: worst %0d cycles over %0d hits held to the target", where, tally.worst,
+               tally.held);
+      total.held += tally.held;
+      total.late += tally.late;
+      total.let_off += tally.let_off;
+      total.excluded += tally.excluded;
+      if (tally.worst > total.worst) total.worst = tally.worst;
+    end
+    check_still_held(held, 8, since, "hit_beside_snoop");
+    snoop_summary();
+    case_summary("hit_beside_snoop", total);
+    finish();
+    if (total.held == 0) tb_fail("no hit met the target's conditions");
+    if (total.late != 0)
+      tb_fail($sformatf("%0d hits beside a snoop answered after more than %0d cycles, worst %0d",
+                        total.late, HIT_TARGET, total.worst));
+  endtask
