@@ -613,10 +613,10 @@ an op in P2 to a hit and the eviction request register modelled.
        config and SDC, which the requirements allow past 40,000 cells. The
        execute unit and the line store share one block, so that the RAM
        macros' write address, enable and mask come from the E5 flops as in
-       the top level. The minimum input delay of every input of an inner
-       unit is referenced to a clock pin inside the unit, because flops on
-       the same clock tree launch those inputs in the top level. The glue
-       logic of
+       the top level. An inner-unit input that a flop on the same clock tree
+       launches in the top level has its minimum input delay referenced to
+       a clock pin inside the unit. An input wired from the chip ports
+       without a flop keeps the ideal clock edge (DR47). The glue logic of
        ``amu_top`` (about 1,900 cells) is not laid out. The gate-level run
        uses the whole top level's synthesized netlist.
      - ``make pnr`` (results in the README). Laid out alone, the execute
@@ -714,6 +714,38 @@ an op in P2 to a hit and the eviction request register modelled.
        snoop read is in flight. The design notes now say so.
      - ``snoop_during_drain`` (a clean line snooped while WriteBacks go
        out) and ``snoop_grantack_contention``, default and small builds.
+   * - DR45
+     - Found after the release. The fabric sends a request flit without a
+       credit in the cycle the unit drives a request credit back (the first
+       one after link-up, say). The drop check counted that credit as the
+       fabric's already, so the flit was taken and answered and its credit
+       returned, leaving the fabric 9 credits for 8 entries. GNT, RSP and
+       SNP took a beat in their credit's return cycle the same way.
+     - medium
+     - A credit is the peer's from the cycle after it is driven. The request
+       drop check adds the credit on the port, and GNT, RSP and SNP take a
+       beat only while their held count exceeds the credit driven in that
+       cycle.
+     - ``credit_return_cycle_request``, ``credit_return_cycle_snoop``,
+       ``credit_return_cycle_grant``, ``credit_return_cycle_rsp``.
+       Assertions on each channel's count of spendable credits.
+   * - DR47
+     - Found after the release. The SDC referenced the minimum input delay
+       of every inner-unit input to a clock pin inside the unit, but the
+       GNT and RSP flits and their take signals into the coherent
+       requester, the request flit and its push into the ingress, and the
+       barrier setup decoded from APB into the sync engine come from chip
+       ports without a flop, and the peer launches them at the ideal edge.
+       At the fast corner a fill buffer could take the next cycle's GNT
+       beat. The always-on layout block also clocked the registers without
+       the clock gate they have in the top level.
+     - high
+     - Those inputs keep the port delays at the ideal edge. The always-on
+       block gates the registers as the top level does. Both units then
+       need more hold buffers than the flow's default cap, which is raised
+       for them.
+     - ``make pnr`` of the ingress, the sync engine, the coherent requester
+       and the always-on block.
 
 Home node
 ---------

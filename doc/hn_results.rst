@@ -70,7 +70,8 @@ ownership, every Grant, every core read and the final memory contents after
 the AMU has been drained. The ``evict`` build gives the AMU 16 lines so that
 its evictor runs.
 
-Results of the last ``make test``: 91 passed and 2 failed, both known issues, in ``make hn-test`` on this tree. The system test: 5 passed and 0 failed in ``make sys-test``.
+Results of the last ``make test`` on this tree: the home node's list 98 passed and 2 failed, both known
+issues, and the system test 5 passed and 0 failed.
 
 Targets
 -------

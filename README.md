@@ -82,7 +82,7 @@ protocol-model runs in full.
 | Per-line chains in order of acceptance, 64 REQ, 16 WB and 8 back-invalidation trackers, Retry with the reservation queue and its time-out | built and tested at the top level |
 | 64 write slots, memory read and write errors, decode and node errors, flits without a credit, protocol errors | built and tested at the top level |
 | APB4 registers: identification and sizes, NODE_MASK, RESERVE_TIMEOUT, error status, first-error capture, interrupt, six counters | built, unit bench, tested at the top level |
-| Tresco-AMU on the home port by wiring alone | specified; the system test that joins the two blocks is not finished (known issues) |
+| Tresco-AMU on the home port by wiring alone | built and tested in the system test of both blocks with three core models |
 
 The home node is new and is not yet at a release: its coverage, proofs, layout and full-size timing
 closure are still to come (known issues).
@@ -164,6 +164,3 @@ The full list, with figures, is in the two results documents. In short:
   equivalent; coverage, proofs, layout and the gate-level run are not done.
 - CI: 34 min 31 s on eight cores; no two-core run was made, and the processor time alone comes to
   about 105 minutes on two cores, over the 100 minutes such a machine must stay under.
-- Both blocks together: with the AMU's evictor running, the home node flags the AMU's second
-  SnpRespData for a line whose WriteBack is waiting as a protocol error (`sys_shared_lines` on the
-  `evict` build); data stays correct.
