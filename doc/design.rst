@@ -112,11 +112,15 @@ its picks could meet a hit. The op in P2 is firm when any of these holds:
 
 - it has given way to 7 hits in a row (``HIT_YIELDS``), which bounds
   the wait of every table op behind a run of hits
-- it is a fill head, a forced op or a side-chain op
-- any snoop-first or fill-ready bit is set, so a yield never holds back the
-  pick of a fill or a snooped line
+- it is a forced op, a side-chain op or the fill head of a line that a
+  snoop has closed
+- any snoop-first bit is set, so a yield never holds back the pick of a
+  snooped line
 - a snoop is in its lookup cycle, or a snoop that hit is in its classify
   cycle, because the classify reads the slot of P2 as the one that may issue
+
+Other fill heads yield like any table op, and a fill waiting for its pick
+does not make the op in P2 firm (Hits beside fills and snoops).
 
 A hit that meets a firm op appends to its chain and answers in 9 cycles or
 more. A yield is not a drop and is not counted as one. The decision reads
@@ -257,6 +261,179 @@ Pipeline rules:
   well as the lane enables. Before placement each lane enable drives the 32
   mask pins of its bank's two macros and settles late, so the macros' write
   enables do not wait for it.
+
+Hits beside fills and snoops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A hit to a held line with nothing else outstanding answers in 6 cycles also
+while a fill or a snoop is under way on another line. Two rules give this:
+
+- A fill head yields to hits like any other table op until a snoop closes
+  its line, and only a snoop-first bit makes the pick urgent. A Grant
+  therefore never makes the op in P2 firm in the cycle a hit reaches I2.
+- The tag CAM has a second search port, which serves the snoop lookup. The
+  snoop key comes from the snoop capture register and the request key from
+  the head register, so neither compare has a key mux. I1 waits in a snoop's
+  lookup cycle only when its request is to the snooped line, found by
+  comparing the line addresses of the two registers. The evictor compares its
+  candidate's tag with both keys.
+
+A request to the snooped line still waits a cycle in I1, so I2 never holds a
+request of the snooped line in the classify cycle, and I2's re-read sees the
+close as before. A request to another line can now be in I2 in the classify
+cycle. The classify compares slots, so that request does not touch it, and a
+miss it allocates cannot be the snooped line.
+
+.. list-table:: Hit timing beside a fill or a snoop, port to response, worst cycles
+   :header-rows: 1
+   :widths: 64 18 18
+
+   * - case
+     - before
+     - now
+   * - a hit to a held line on the port from 4 cycles before C's Grant to 4
+       after, 1 to 4 ops waiting on C, 8 lines held
+     - 9
+     - 6
+   * - the hit that reaches I2 as C's fill head reaches P2, at every
+       position of a run of 12 hits to 12 held lines on consecutive cycles,
+       6 ops waiting on C, 40 lines held
+     - 16
+     - 6
+   * - a hit to a held line on the port from 3 cycles before a Snoop of
+       another held line to 8 after, 8 lines held
+     - 7
+     - 6
+
+The figures were measured on a prototype of these rules with a directed test
+of the three cases, with response credits always held. The "now" column
+holds on the default build and on FP_EN = SYNC_EN = 0, and the "before"
+column was measured on the default build. Before, the 9 and the 7 were each
+at one offset and every other offset took 6. In the second case the other
+hits of the run still meet the limit of 7 yields (below).
+
+The pipeline model with the fill rule and the same-line wait in I1 found no
+error in 325,050 states. On the prototype every default and small build test
+of the test list passed, with ``snoop_bound`` at 18 cycles and
+``close_snoop_contended`` at 18, against 17 and 19 before.
+
+The other rules still hold:
+
+- Table ops. An op waits in P2 at most 7 cycles in a row behind hits, and
+  P1 is held while it yields, so a run of hits delays table issue by at most
+  7 cycles. A fill head keeps its fill buffer and GNT credit for those
+  cycles. A run takes every request cycle, so no miss arrives during it, and
+  a Grant that finds every buffer busy waits at the home. The cold-line
+  stream has no hits and is unchanged.
+- Snoop bound. A snooped line is still picked first, and its forced op, its
+  fill head, the lookup cycle and the classify cycle are still firm. The
+  classify sets no snoop-first bit for a line whose op is in P2, so the fill
+  head of a closed line must be firm by itself, or the snoop hold could keep
+  it in P2 past the classify and let it yield afterwards. A fill head that
+  yielded before the Snoop arrived leaves its line Filling with the head not
+  issued, which is the forced-op case of the 16-cycle figure under Budgets,
+  so the bound stays at 25 cycles. The snoop's lookup is in the same cycle
+  as before.
+- Fills. The fill head still issues ahead of every other op of its line,
+  passes a close and writes all 512 bits in E5. Only its issue cycle moves.
+- Drain. The drain stops request credits, so a run ends within 8 requests,
+  and the drain waits only for chains to empty.
+- One op per cycle to one line. A stream to one line meets no hit, so its
+  issue is unchanged.
+
+Cost, from ``make synth`` of amu_line_dir alone as in Line directory area
+(slow corner, before placement), before and after the second search port,
+the same-line compare and the fill rule:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - figure
+     - before
+     - after
+     - change
+   * - amu_tag_cam cells
+     - 68,338
+     - 97,369
+     - +29,031
+   * - amu_tag_cam area, um2
+     - 9,266
+     - 12,318
+     - +3,053
+   * - amu_line_dir cells, all modules
+     - 172,447
+     - 200,174
+     - +27,727
+   * - amu_line_dir area, um2, all modules
+     - 22,100
+     - 25,111
+     - +3,011
+   * - setup slack, request key to ``i2_oh_q``, ps
+     - 949.9
+     - 899.1
+     - -50.8
+   * - setup slack into ``i2_hit_q`` and ``i2_slot_q``, ps
+     - 610.6
+     - 800.4
+     - +189.8
+   * - setup slack to ``dec_ready_o``, ps
+     - 794.4
+     - 716.7
+     - -77.7
+   * - worst setup slack of the unit, ps
+     - 148.2
+     - 219.5
+     - +71.3
+
+The second search port is nearly all of the area, 256 more compares of 42
+bits, about 14 % of the line directory. The unit alone is timed against the
+SDC's port budgets, so its slack is not the full-size figure. The request
+compare no longer waits for the key mux, which was the worst path into
+``i2_hit_q`` and ``i2_slot_q``, but each tag flop now drives two compares,
+and the path into ``i2_oh_q`` lost 51 ps. The same-line compare starts from
+two registers and joins ``dec_ready_o`` beside the I2 stall term, which is
+deeper. ``dec_ready_o`` steers the ingress head register, which keeps
++97 ps at full size, so the full-size ``make synth`` must show that the
+compare stays off that path. The fill rule takes the 256-bit fill-ready OR
+out of the firm decision and adds the closed fill head to the forced-op
+term, one more AND per line in the same reduction of flops. The synthesis
+above was run without that term.
+
+The design still misses 6 cycles in these cases:
+
+- A run of more than 7 hits on consecutive cycles while a table op waits in
+  P2. The hit that meets the op firm joins its own chain, and its op then
+  waits behind the same run. In the 12-hit run of the second case, when C's
+  fill head reaches P2 within the first 5 hits, the eighth hit to meet it
+  answers in 9 to 11 cycles. In runs of 40 hits from C's Grant 4 hits
+  missed, at 10 to 22 cycles, and every other hit took 6. Eight request
+  credits carry a request in every cycle without end (Tresco-AMU interface
+  specification, Flow control), so a pipeline that issues one op per cycle
+  cannot serve every hit of such a run in 6 cycles and still issue the
+  table op.
+- A hit that reaches I2 while the op in P2 is a forced op or a side-chain
+  op, while a snooped line waits for its pick, or in a snoop's lookup or
+  classify cycle with an op in P2. It joins its chain and answers in 9
+  cycles or more. This was not measured.
+
+A limit of 15 yields passed the whole 12-hit run in the prototype and left
+one hit in 18 of a long run, at up to 24 cycles. It also held table ops
+back under barrier traffic long enough that ``barrier_setup_held`` missed
+its wake allowance by a cycle, so we keep 7.
+
+We rejected these alternatives:
+
+- A second issue into E1 for a table op beside a hit. Two ops in E1 need two
+  bank reads, two E5 writes and two completions, and the ALU loop, which is
+  the critical path, would take a second set of forwarding sources. A fill
+  head writes all 8 banks, so it could never pair with a hit.
+- Issuing firm ops only in cycles with no hit in I2. Hits can arrive in every
+  cycle, so such an op could wait without bound.
+- Moving the snoop lookup to a cycle in which I1 is free. That adds a cycle
+  to the 25-cycle bound, which has none to spare (16 + 3 + 6).
+- Holding a hit in I2 until a firm op has issued. I1 stalls behind it, and
+  every later hit of the run slips a cycle.
 
 Line states
 -----------
@@ -475,7 +652,7 @@ Coherent requester
 - An eviction takes one of 40 writeback ids in the cycle it reaches the
   coherent requester. A WriteBack goes out after its victim read, and an
   Evict needs none. WbAck frees the id and the line slot.
-- A snoop looks up the CAM ahead of requests and closes its line. The release
+- A snoop looks up the CAM through its own search port and closes its line. The release
   waits for every op issued up to the close, reads the line if dirty, answers
   and invalidates. A Filling line whose head op has not issued issues it with
   the fill at top priority first. A held line with ops waiting and none in
