@@ -178,7 +178,7 @@ the package ``amu_hn_pkg``, laid out under Flit formats.
    * - ``apb_pslverr_o``
      - out
      - 1
-     - address not in the map
+     - address not in the map, or not a multiple of 4
    * - ``irq_o``
      - out
      - 1
@@ -269,8 +269,8 @@ legal there and answered with an error.
      - ``state``
      - [562]
      - 1
-     - state the node keeps after a snoop: 0 Invalid, 1 Shared. Not
-       checked, and 0 for a GrantAck
+     - state the node keeps after a snoop: 0 Invalid, 1 Shared, and 0 for a
+       GrantAck
    * -
      - ``id``
      - [561:554]
@@ -916,8 +916,9 @@ first source in this list is captured:
      - Nothing else changes. The line's memory copy is lost, and software
        treats it as an uncorrected error.
      - MEM_WRITE
-     - those kept in the write slot (opcode 8 for a back-invalidation,
-       whose node and id are not specified)
+     - the line written, and the node, id and opcode of the flit whose
+       transaction made the write (opcode 8 for a back-invalidation, whose
+       node and id are not specified)
    * - REQ opcode 3
      - Grant with error, no lookup. The GrantAck is still sent.
      - DECODE
@@ -935,8 +936,12 @@ first source in this list is captured:
      - Dropped, no answer, no credit returned.
      - PROTOCOL
      - those of the flit. For MRSP only the bit index is specified.
-   * - SnpRespData from a node that the lookup found Shared
-     - Its data is ignored, and it still counts as that node's answer.
+   * - SnpRespData with state Shared from a node that the lookup found
+       Shared
+     - Its data is ignored, and it still counts as that node's answer. The
+       same answer with state Invalid is no error and is ignored alike,
+       because a node whose WriteBack of the line is outstanding must answer
+       so, also once a SnpShared has left it listed Shared.
      - PROTOCOL
      - those of the SRSP flit, opcode 0xA
    * - an answer from a node that was not snooped, a second answer once all
@@ -1059,9 +1064,9 @@ Registers
 
 APB4 slave, 32-bit, byte addresses. PREADY is low in reset and until the
 sweep has ended. After that every transfer completes in its first access
-cycle. An address not in the map is answered with PSLVERR, reads 0 and
-ignores writes. Writes to read-only registers and bits are ignored without
-error, and unused bits read 0.
+cycle. An address not in the map, or not a multiple of 4, is answered with
+PSLVERR, reads 0 and ignores writes. Writes to read-only registers and bits
+are ignored without error, and unused bits read 0.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1196,7 +1201,8 @@ Reset values of PARAM0, PARAM1 and STATUS are those of the default build.
    * - [0]
      - PROTOCOL
      - a flit without a credit, an unexpected snoop answer or GrantAck,
-       SnpRespData from a node found Shared, a write ack of a free slot
+       SnpRespData with state Shared from a node found Shared, a write ack
+       of a free slot
    * - [1]
      - DECODE
      - REQ opcode 3, WB kind 3
@@ -1289,7 +1295,8 @@ Counters are 32 bits, wrap, and are cleared only by reset. A lookup that
 waits for a way and is made again, and the lookup that removes the requester
 after a memory read error, can count again in CNT_LOOKUPS and CNT_SF_MISSES.
 A test compares those two exactly only where neither happens, and then
-every REQ and WB flit accepted without an error makes one lookup.
+every REQ flit accepted without an error and not answered Retry, and every
+WB flit accepted without an error, makes one lookup.
 
 Reset
 -----
@@ -1325,10 +1332,10 @@ Targets
 Latencies are counted at the ports, from the cycle one flit is valid to the
 cycle the other is valid. Each is measured with every outbound credit
 available, the FIFOs empty and nothing else in progress on the line.
-Throughputs are measured with the requester and memory models at the
-latencies stated. For each kind of request, its answers are divided by the
-cycles they span, over the 2,000 answers of that kind that follow its first
-256.
+Throughputs are measured with 16 requesters, each keeping at most 16
+requests outstanding, and the memory model at the latencies stated. For each
+kind of request, its answers are divided by the cycles they span, over the
+2,000 answers of that kind that follow its first 256.
 
 .. list-table::
    :header-rows: 1
@@ -1351,7 +1358,8 @@ cycles they span, over the 2,000 answers of that kind that follow its first
        cycles and each GrantAck sent 8 cycles after its Grant.
    * - ReadUnique and WriteBack together
      - 0.4 ReadUnique and 0.4 WriteBack per cycle at once, to distinct
-       lines, memory at 60 cycles.
+       lines, memory at 60 cycles. The WriteBacks come from 8 further
+       requesters, each with at most 8 outstanding.
    * - filter full
      - 0.4 ReadUnique per cycle to distinct lines when every miss
        back-invalidates a clean line held by one node, memory at 60 cycles.
