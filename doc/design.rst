@@ -116,8 +116,9 @@ its picks could meet a hit. The op in P2 is firm when any of these holds:
   snoop has closed
 - any snoop-first bit is set, so a yield never holds back the pick of a
   snooped line
-- a snoop is in its lookup cycle, or a snoop that hit is in its classify
-  cycle, because the classify reads the slot of P2 as the one that may issue
+- a snoop is in its lookup cycle, or the op is of the line of a snoop that
+  hit and is in its classify cycle, because the classify reads the slot of
+  P2 as the one that may issue
 
 Other fill heads yield like any table op, and a fill waiting for its pick
 does not make the op in P2 firm (Hits beside fills and snoops).
@@ -266,7 +267,7 @@ Hits beside fills and snoops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A hit to a held line with nothing else outstanding answers in 6 cycles also
-while a fill or a snoop is under way on another line. Two rules give this:
+while a fill or a snoop is under way on another line. Three rules give this:
 
 - A fill head yields to hits like any other table op until a snoop closes
   its line, and only a snoop-first bit makes the pick urgent. A Grant
@@ -274,15 +275,25 @@ while a fill or a snoop is under way on another line. Two rules give this:
 - The tag CAM has a second search port, which serves the snoop lookup. The
   snoop key comes from the snoop capture register and the request key from
   the head register, so neither compare has a key mux. I1 waits in a snoop's
-  lookup cycle only when its request is to the snooped line, found by
-  comparing the line addresses of the two registers. The evictor compares its
-  candidate's tag with both keys.
+  lookup cycle only when its request is a line op to the snooped line. The
+  evictor compares its candidate's tag with both keys.
+- In a snoop's classify cycle only an op of the snooped line is firm in P2,
+  found by comparing P2's slot with the classify slot, both from flops.
 
-A request to the snooped line still waits a cycle in I1, so I2 never holds a
+A request to the snooped line waits a cycle in I1, so I2 never holds a
 request of the snooped line in the classify cycle, and I2's re-read sees the
-close as before. A request to another line can now be in I2 in the classify
-cycle. The classify compares slots, so that request does not touch it, and a
-miss it allocates cannot be the snooped line.
+close. A request to another line can be in I2 in the classify cycle. The classify compares slots, so that request does not touch it, and a
+miss it allocates cannot be the snooped line. A barrier op or a decode error
+does not wait, because it has no line (a barrier op carries its barrier
+number in ``addr``).
+
+The same-line compare is made a cycle ahead, in amu_ports, so that no 42-bit
+compare reaches ``dec_ready_o``, which loads the ingress head register. In
+the capture cycle the snoop line is compared with the head register and with
+the value the head takes if it is freed (the oldest FIFO entry, or the port
+flit when the FIFO is empty). In the lookup cycle the registered pop selects
+between the two results. The port flit's compare runs from a chip input
+into a flop, which the 20 % input delay of the SDC leaves ample time for.
 
 .. list-table:: Hit timing beside a fill or a snoop, port to response, worst cycles
    :header-rows: 1
@@ -300,40 +311,50 @@ miss it allocates cannot be the snooped line.
        6 ops waiting on C, 40 lines held
      - 16
      - 6
+   * - every hit of such a run, the run starting from 14 cycles before C's
+       Grant to 3 after
+     - 16
+     - 11
    * - a hit to a held line on the port from 3 cycles before a Snoop of
        another held line to 8 after, 8 lines held
      - 7
      - 6
 
-The figures were measured on a prototype of these rules with a directed test
-of the three cases, with response credits always held. The "now" column
-holds on the default build and on FP_EN = SYNC_EN = 0, and the "before"
-column was measured on the default build. Before, the 9 and the 7 were each
-at one offset and every other offset took 6. In the second case the other
-hits of the run still meet the limit of 7 yields (below).
+The tests ``hit_beside_fill``, ``hit_run_beside_fill`` and
+``hit_beside_snoop`` measure the first, third and fourth rows on every build
+they run on, with response credits always held. The second row and the
+"before" column were measured with a directed test of the same cases on the
+default build. Before, the 9 and the 7 were each at one offset and every
+other offset took 6. In the run the hit that reaches I2 after the fill head
+has yielded 7 times meets it firm, so ``hit_run_beside_fill`` still misses
+(below).
 
-The pipeline model with the fill rule and the same-line wait in I1 found no
-error in 325,050 states. On the prototype every default and small build test
-of the test list passed, with ``snoop_bound`` at 18 cycles and
-``close_snoop_contended`` at 18, against 17 and 19 before.
+The pipeline model with these rules found no error in 327,834 states.
 
 The other rules still hold:
 
 - Table ops. An op waits in P2 at most 7 cycles in a row behind hits, and
-  P1 is held while it yields, so a run of hits delays table issue by at most
-  7 cycles. A fill head keeps its fill buffer and GNT credit for those
-  cycles. A run takes every request cycle, so no miss arrives during it, and
-  a Grant that finds every buffer busy waits at the home. The cold-line
-  stream has no hits and is unchanged.
+  P1 is held while it yields. The limit is per op, so during a run the
+  table issues about one op in 7 cycles, and a fill head can keep its fill
+  buffer and GNT credit for much longer than 7 cycles. With 8 Grants on
+  consecutive cycles at the start of a run of 40 hits, one ADD waiting on
+  each line, the fill heads answered 14, 21, 28, 35 and then 42 cycles after
+  their Grants, against 7 each without the run or before. A run takes every
+  request cycle, so no miss arrives during it, and a Grant that finds every
+  buffer busy waits at the home. The cold-line stream has no hits and is
+  unchanged.
 - Snoop bound. A snooped line is still picked first, and its forced op, its
-  fill head, the lookup cycle and the classify cycle are still firm. The
-  classify sets no snoop-first bit for a line whose op is in P2, so the fill
-  head of a closed line must be firm by itself, or the snoop hold could keep
-  it in P2 past the classify and let it yield afterwards. A fill head that
-  yielded before the Snoop arrived leaves its line Filling with the head not
-  issued, which is the forced-op case of the 16-cycle figure under Budgets,
-  so the bound stays at 25 cycles. The snoop's lookup is in the same cycle
-  as before.
+  closed fill head, the lookup cycle and, for an op of its own line, the
+  classify cycle are still firm. The classify sets no snoop-first bit for a
+  line whose op is in P2, so the fill head of a closed line must be firm by
+  itself, or the snoop hold could keep it in P2 past the classify and let it
+  yield afterwards. An op of another line that yields in the classify cycle
+  holds P1 for that cycle only, because the snoop-first bit set at its end
+  makes the op firm in the next cycle, and the pick bits do not show that
+  bit before then anyway. A fill head that yielded before the Snoop arrived
+  leaves its line Filling with the head not issued, which is the forced-op
+  case of the 16-cycle figure under Budgets, so the bound stays at 25
+  cycles. The snoop's lookup is in the same cycle as before.
 - Fills. The fill head still issues ahead of every other op of its line,
   passes a close and writes all 512 bits in E5. Only its issue cycle moves.
 - Drain. The drain stops request credits, so a run ends within 8 requests,
@@ -391,31 +412,41 @@ bits, about 14 % of the line directory. The unit alone is timed against the
 SDC's port budgets, so its slack is not the full-size figure. The request
 compare no longer waits for the key mux, which was the worst path into
 ``i2_hit_q`` and ``i2_slot_q``, but each tag flop now drives two compares,
-and the path into ``i2_oh_q`` lost 51 ps. The same-line compare starts from
-two registers and joins ``dec_ready_o`` beside the I2 stall term, which is
-deeper. ``dec_ready_o`` steers the ingress head register, which keeps
-+97 ps at full size, so the full-size ``make synth`` must show that the
-compare stays off that path. The fill rule takes the 256-bit fill-ready OR
+and the path into ``i2_oh_q`` lost 51 ps.
+
+The table was taken with the same-line compare inside amu_line_dir, where
+it cost ``dec_ready_o`` 78 ps. The compare now ends in flops in amu_ports,
+so ``dec_ready_o`` sees only a select of two flops by the registered pop and
+the decoded line-op bit, and the ingress head register, which keeps +97 ps
+at full size, sees no compare. It takes three compares of 42 bits, beside
+the 256 of the second search port. The fill rule takes the 256-bit fill-ready OR
 out of the firm decision and adds the closed fill head to the forced-op
-term, one more AND per line in the same reduction of flops. The synthesis
-above was run without that term.
+term, one more AND per line in the same reduction of flops. The classify
+term becomes one 8-bit compare of two flops. The synthesis above was run
+without these three changes.
 
 The design still misses 6 cycles in these cases:
 
 - A run of more than 7 hits on consecutive cycles while a table op waits in
   P2. The hit that meets the op firm joins its own chain, and its op then
-  waits behind the same run. In the 12-hit run of the second case, when C's
-  fill head reaches P2 within the first 5 hits, the eighth hit to meet it
-  answers in 9 to 11 cycles. In runs of 40 hits from C's Grant 4 hits
-  missed, at 10 to 22 cycles, and every other hit took 6. Eight request
-  credits carry a request in every cycle without end (Tresco-AMU interface
-  specification, Flow control), so a pipeline that issues one op per cycle
-  cannot serve every hit of such a run in 6 cycles and still issue the
-  table op.
+  waits behind the same run. In the 12-hit run of ``hit_run_beside_fill``,
+  when C's fill head reaches P2 within the first 5 hits, the hit that meets
+  it after its seventh yield answers in 9 to 11 cycles. In runs of 40 hits
+  from C's Grant 4 hits missed, at 10 to 22 cycles, and every other hit took
+  6 (before, 5 missed at 10 to 24). With 8 Grants on consecutive cycles at
+  the start of a 40-hit run 4 hits missed, at 21 to 42 cycles (before, 11
+  missed, also up to 42). Eight request credits carry a request in every
+  cycle without end (Tresco-AMU interface specification, Flow control), so a
+  pipeline that issues one op per cycle cannot serve every hit of such a run
+  in 6 cycles and still issue the table op.
 - A hit that reaches I2 while the op in P2 is a forced op or a side-chain
-  op, while a snooped line waits for its pick, or in a snoop's lookup or
-  classify cycle with an op in P2. It joins its chain and answers in 9
-  cycles or more. This was not measured.
+  op, while a snooped line waits for its pick, in a snoop's lookup cycle
+  with an op in P2, or in its classify cycle with an op of the snooped line
+  in P2. It joins its chain and answers in 9 cycles or more. With 4 FP adds
+  waiting on the snooped line, a hit on the port in the Snoop's cycle meets
+  that line's op in P2 in the classify cycle and answers in 9 cycles, where
+  it took 7 when I1 waited in every lookup cycle. The other cases were not
+  measured.
 
 A limit of 15 yields passed the whole 12-hit run in the prototype and left
 one hit in 18 of a long run, at up to 24 cycles. It also held table ops

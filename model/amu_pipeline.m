@@ -12,7 +12,7 @@ const
   -- the rule as it stood before the fix, and the checker finds its
   -- counterexample.
   EVICT_SKIPS_CLOSED: true;  -- evictor leaves snoop-closed lines alone
-  EVICT_SKIPS_LOOKUP: true;  -- evictor makes no pick while the CAM serves a snoop
+  EVICT_SKIPS_LOOKUP: true;  -- evictor leaves the line the snoop looks up alone
   FILL_HEAD_FIRST: true;     -- snooped Filling line performs its head op first
   FORCE_ONE_OP: true;        -- snooped held line performs one waiting op first
   P2_RECHECK: true;          -- P2 checks the line record before it issues
@@ -265,18 +265,22 @@ begin
   return exists s: slot_t do o.lines[s].read_wait >= 3 end;
 end;
 
--- The op in P2 keeps E1 from a hit: a fill head, a forced op, an urgent
--- pick, a snoop lookup or classify, or HIT_YIELDS yields in a row.
+-- The op in P2 keeps E1 from a hit: the fill head of a closed line, a
+-- forced op, an op of the line in its snoop's classify cycle, the pick bit
+-- of a closed line, a snoop lookup, or HIT_YIELDS yields in a row. Our
+-- classify does not make an op of another line firm, and a fill waiting for
+-- its pick makes nothing firm.
 function p2_firm(var o: pipe_t): boolean;
 begin
   if o.p2_valid then
-    if (o.lines[o.p2_slot].state = L_FILLING & !o.lines[o.p2_slot].fill_issued) |
-       o.lines[o.p2_slot].forced then
+    if (o.lines[o.p2_slot].state = L_FILLING & !o.lines[o.p2_slot].fill_issued &
+        o.lines[o.p2_slot].snoop = SN_CLOSED) |
+       o.lines[o.p2_slot].forced | o.snp_classify then
       return true;
     endif;
   endif;
-  return o.p2_yields = HIT_YIELDS | o.snp.valid | o.snp_classify |
-         exists s: slot_t do o.ready_first[s] end;
+  return o.p2_yields = HIT_YIELDS | o.snp.valid |
+         exists s: slot_t do o.ready_first[s] & o.lines[s].snoop = SN_CLOSED end;
 end;
 
 -- An entry can be allocated: the table counts ops in E1 to E3 as held.
@@ -318,7 +322,7 @@ begin
   if !o.i1.valid then
     return true;
   endif;
-  if o.snp.valid then
+  if o.snp.valid & !o.snp.other & o.snp.addr = o.i1.addr then
     return false;
   endif;
   if !o.i2.valid then
@@ -332,9 +336,9 @@ end;
 -- The evictor finds a line to take.
 function evict_takes(var o: pipe_t): boolean;
 begin
-  return (!o.snp.valid | !EVICT_SKIPS_LOOKUP) &
-         exists s: slot_t do
+  return exists s: slot_t do
            (o.lines[s].state = L_CLEAN | o.lines[s].state = L_DIRTY) &
+           !(o.snp.valid & !o.snp.other & o.snp.addr = o.lines[s].tag & EVICT_SKIPS_LOOKUP) &
            !(o.i1.valid & o.i1.addr = o.lines[s].tag) &
            !(o.i2.valid & o.i2.addr = o.lines[s].tag) &
            o.lines[s].empty & o.lines[s].inflight = 0 &
@@ -638,8 +642,9 @@ begin
   endswitch;
 
   -- SNOOP LOOKUP
-  -- The CAM port serves the snoop first, so I1 waits this cycle.
-  cam_busy := o.snp.valid;
+  -- The snoop has its own CAM port. A request in I1 to the snooped line
+  -- waits this cycle.
+  cam_busy := o.snp.valid & !o.snp.other & o.i1.valid & o.snp.addr = o.i1.addr;
   p.snp_classify := o.snp.valid & !o.snp.other;
   if o.snp.valid then
     p.snp.valid := false;
@@ -1009,13 +1014,14 @@ begin
   -- EVICTOR
   -- The check takes a held line that is not pinned by I1 or I2, with an empty
   -- chain and no op in flight, and marks it Evicting at the end of the cycle.
-  -- It takes none while the CAM serves a snoop, because that snoop may close
+  -- It leaves the line a snoop looks up alone, because that snoop may close
   -- the line in the same cycle. The request goes out of the eviction
   -- register in the next cycle.
   eligible := false;
   for s: slot_t do
     if !eligible &
        (o.lines[s].state = L_CLEAN | o.lines[s].state = L_DIRTY) &
+       !(o.snp.valid & !o.snp.other & o.snp.addr = o.lines[s].tag & EVICT_SKIPS_LOOKUP) &
        !(o.i1.valid & o.i1.addr = o.lines[s].tag) &
        !(o.i2.valid & o.i2.addr = o.lines[s].tag) &
        o.lines[s].empty & o.lines[s].inflight = 0 &
@@ -1024,7 +1030,7 @@ begin
       victim := s;
     endif;
   end;
-  evict_ok := eligible & (!cam_busy | !EVICT_SKIPS_LOOKUP);
+  evict_ok := eligible;
   assert evict_ok = evict_takes(o) "evict input left out wrongly";
   if evict & evict_ok then
     a := o.lines[victim].tag;

@@ -22,6 +22,8 @@ module amu_evictor
     input line_addr_t tag_wr_line_i,
     input logic i1_valid_i,
     input line_addr_t i1_line_i,
+    input logic snp_valid_i,  // snoop lookup this cycle
+    input line_addr_t snp_line_i,
     input logic evict_ready_i,
     input logic pin_valid_i,  // snoop in classify pins its line
     input slot_t pin_slot_i,
@@ -152,6 +154,7 @@ module amu_evictor
     evict_o = '0;
     evict_o.valid     = hold_valid_q && run_i && evict_ready_i && evict_ok_i[hold_slot_q]
         && !hold_busy && !(i1_valid_i && (i1_line_i == hold_tag))
+        && !(snp_valid_i && (snp_line_i == hold_tag))
         && !(pin_valid_i && (slot_idx_t'(pin_slot_i) == hold_slot_q));
     evict_o.slot = slot_t'(hold_slot_q);
     evict_o.line_addr = hold_tag;
@@ -163,6 +166,7 @@ module amu_evictor
   `AMU_ASSERT(EvictCandidateIdle, evict_o.valid |-> evict_ok_i[hold_slot_q] && !hold_busy)
   `AMU_ASSERT(EvictOnlyWhenReady, evict_o.valid |-> evict_ready_i && run_i)
   `AMU_ASSERT(EvictNotInI1, evict_o.valid && i1_valid_i |-> i1_line_i != evict_o.line_addr)
+  `AMU_ASSERT(EvictNotLookedUp, evict_o.valid && snp_valid_i |-> snp_line_i != evict_o.line_addr)
   `AMU_ASSERT(EvictNotSnoopPinned,
               evict_o.valid && pin_valid_i |-> slot_idx_t'(pin_slot_i) != hold_slot_q)
   `AMU_ASSERT_KNOWN(EvictValidKnown, evict_o.valid)

@@ -23,7 +23,7 @@ module amu_issue_pick
     output logic              p2_valid_o,   // registered pick, P2 stage
     output logic              p2_err_o,
     output slot_t             p2_slot_o,
-    output logic              urgent_o      // a snooped line or a fill is waiting
+    output logic              urgent_o      // a snooped line is waiting
 );
 
   `include "amu_assert.svh"
@@ -156,7 +156,7 @@ module amu_issue_pick
 
   assign above_d = (round_robin && (|request)) ? pick_above : above_q;
 
-  assign urgent_o = (|first_q) || (|fill_ready_q);
+  assign urgent_o = |first_q;
   assign pick_oh_o = hold_i ? '0 : pick[LINES-1:0];
   assign pick_err_o = !hold_i && pick[LINES];
 

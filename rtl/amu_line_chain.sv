@@ -29,7 +29,9 @@ module amu_line_chain
     output logic       [ LINES-1:0] nonempty_d_o,
     // LINE STATE
     input  logic                    hold_i,                     // no issue this cycle
-    input  logic                    snoop_i,                    // snoop lookup or classify
+    input  logic                    snoop_i,                    // snoop lookup
+    input  logic                    classify_i,                 // classify of a snoop that hit
+    input  slot_t                   classify_slot_i,
     input  logic       [ LINES-1:0] open_q_i,                   // state lets the line issue
     input  logic       [ LINES-1:0] closed_q_i,
     input  logic       [ LINES-1:0] forced_q_i,
@@ -110,7 +112,7 @@ module amu_line_chain
   logic      [ LINES-1:0] pick_oh;
   logic                   pick_err;
   logic                   pick_hold;  // snoop hold or yield, P2 keeps its pick
-  logic                   pick_urgent;  // a snooped line or a fill waits for the pick
+  logic                   pick_urgent;  // a snooped line waits for the pick
   logic                   p2_valid;
   logic                   p2_err;
   slot_t                  p2_slot_full;
@@ -234,9 +236,12 @@ module amu_line_chain
   // then keeps its op and P1 makes no pick, as under the snoop hold, so the
   // op tries again next cycle and waits at most HIT_YIELDS cycles in a row.
   // The snoop classify reads the slot of P2 as the one that may issue, so
-  // no yield is made in a classify cycle. None is made in a lookup cycle
-  // either, where an op in P2 must issue as it did before.
+  // an op of the classified line does not yield. None yields in a lookup
+  // cycle either, where an op in P2 must issue as it did before. The fill
+  // head of an open line yields like any table op.
   logic [YIELD_W-1:0] p2_yields_q;
+  logic               p2_classified;
+  logic               p2_closed_fill;
 
   always_comb begin
     i2_fast_want = 1'b0;
@@ -246,8 +251,10 @@ module amu_line_chain
     end
   end
 
-  assign p2_firm = p2_err || p2_fill || (|(p2_oh_q & forced_q_i)) || pick_urgent || snoop_i
-      || p2_yields_q == YIELD_W'(HIT_YIELDS);
+  assign p2_classified = classify_i && p2_slot_full == classify_slot_i;
+  assign p2_closed_fill = |(p2_oh_q & fill_pending_q_i & closed_q_i);
+  assign p2_firm = p2_err || p2_closed_fill || (|(p2_oh_q & forced_q_i)) || pick_urgent || snoop_i
+      || p2_classified || p2_yields_q == YIELD_W'(HIT_YIELDS);
   assign i2_fast = i2_fast_want && !(p2_valid && p2_firm);
   assign p2_yield = i2_fast && p2_valid;
   assign pick_hold = hold_i || p2_yield;
@@ -600,7 +607,7 @@ module amu_line_chain
   `AMU_ASSERT(YieldLimit, p2_yield |-> p2_yields_q < YIELD_W'(HIT_YIELDS))
   `AMU_ASSERT(
       FirmNotYielded,
-      p2_yield |-> !p2_err && !p2_fill && !(|(p2_oh_q & forced_q_i)) && !pick_urgent && !snoop_i)
+      p2_yield |-> !p2_err && !p2_closed_fill && !(|(p2_oh_q & forced_q_i)) && !pick_urgent && !snoop_i && !p2_classified)
   `AMU_ASSERT(YieldKeepsP2, p2_yield |=> p2_valid && p2_oh_q == $past(p2_oh_q)
                             && p2_head_q == $past(p2_head_q))
   `AMU_ASSERT(FastOnlyWithEmptyChain,

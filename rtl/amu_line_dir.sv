@@ -43,7 +43,8 @@ module amu_line_dir
     output amu_slot_evt_t                release_o,
     input  logic                         drain_i,
     // SNOOPS
-    input  amu_snp_lookup_t              snp_lookup_i,       // CAM lookup this cycle, ahead of I1
+    input  amu_snp_lookup_t              snp_lookup_i,       // CAM lookup this cycle
+    input  logic                         snp_same_line_i,    // lookup line is the head request's
     output snp_count_t                   snp_busy_o,
     output slot_t                        snp_query_slot_o,
     input  logic                         snp_fetch_known_i,
@@ -147,15 +148,16 @@ module amu_line_dir
   logic [LINES-1:0] release_oh;
   logic [LINES-1:0] classify_oh;
   logic snoop_first;  // the classify loads the first bit of its line
-  logic snoop_step;  // snoop lookup, or classify of a hit, this cycle
 
   // I1 CAM SEARCH
-  // A snoop takes the search port ahead of the request in I1, which waits.
-  // The select is registered, so the key mux sits ahead of the compare.
-  line_addr_t cam_key;
+  // The snoop lookup has its own search port. A line op in I1 to the snooped
+  // line waits out the lookup cycle, so that I2's re-read sees the close.
   logic [LINES-1:0] line_valid;
   logic [LINES-1:0] cam_hit;
   slot_idx_t cam_slot;
+  logic [LINES-1:0] snp_hit;
+  slot_idx_t snp_slot;
+  logic snp_wait;
   logic i1_same_as_i2;
   logic i1_hit;
   slot_idx_t i1_slot;
@@ -188,8 +190,6 @@ module amu_line_dir
   logic [LINES-1:0] i2_pin;
   logic [LINES-1:0] alloc_oh;
 
-  assign cam_key = snp_lookup_i.valid ? snp_lookup_i.line_addr : dec_req_i.line_addr;
-
   // A failed line no longer matches, so new requests fetch it again.
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
@@ -202,14 +202,17 @@ module amu_line_dir
   ) u_tag_cam (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .key_i       (cam_key),
+      .key_i       (dec_req_i.line_addr),
       .valid_i     (line_valid),
       .hit_o       (cam_hit),
+      .snp_key_i   (snp_lookup_i.line_addr),
+      .snp_hit_o   (snp_hit),
       .write_oh_i  (alloc_oh),
       .write_line_i(i2_line_q)
   );
 
   assign cam_slot = slot_idx_t'(onehot_to_slot(amu_pkg::LINES'(cam_hit)));
+  assign snp_slot = slot_idx_t'(onehot_to_slot(amu_pkg::LINES'(snp_hit)));
 
   // Two back-to-back misses to one line must share the slot that I2 is taking now.
   assign i1_same_as_i2 = i2_valid_q && !i2_side && (i2_line_q == dec_req_i.line_addr);
@@ -234,7 +237,10 @@ module amu_line_dir
   end
 
   // An I2 request keeps its entry reserved, so intake needs a second free one.
-  assign dec_ready_o = !snp_lookup_i.valid && (!i2_valid_q || !i2_stall)
+  // The same-line compare was made from registers a cycle ahead (amu_ports),
+  // to keep a 42-bit compare off the intake handshake.
+  assign snp_wait = snp_lookup_i.valid && snp_same_line_i && dec_req_i.line_op;
+  assign dec_ready_o = !snp_wait && (!i2_valid_q || !i2_stall)
       && (i2_valid_q ? entry_avail2_i : entry_avail_i);
   assign i1_take = dec_valid_i && dec_ready_o;
 
@@ -327,7 +333,9 @@ module amu_line_dir
       .nonempty_q_o      (nonempty_q),
       .nonempty_d_o      (nonempty_d),
       .hold_i            (hold),
-      .snoop_i           (snoop_step),
+      .snoop_i           (snp_lookup_i.valid),
+      .classify_i        (snp_pin_valid),
+      .classify_slot_i   (snp_pin_slot),
       .open_q_i          (open_q),
       .closed_q_i        (closed_q),
       .forced_q_i        (forced_q),
@@ -367,8 +375,8 @@ module amu_line_dir
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .lookup_valid_i  (snp_lookup_i.valid),
-      .lookup_hit_i    (|cam_hit),
-      .lookup_slot_i   (slot_t'(cam_slot)),
+      .lookup_hit_i    (|snp_hit),
+      .lookup_slot_i   (slot_t'(snp_slot)),
       .lookup_line_i   (snp_lookup_i.line_addr),
       .state_i         (state_q),
       .nonempty_i      (nonempty_q),
@@ -405,7 +413,6 @@ module amu_line_dir
 
   // The pin, close and force share the classify slot and one decoder.
   assign classify_oh = slot_bit(1'b1, slot_idx_t'(snp_pin_slot));
-  assign snoop_step  = snp_lookup_i.valid || snp_pin_valid;
 
   // A classify that will set the forced op gives its line the first bit at
   // once, from registers only. A line with an op in flight or one that may
@@ -455,8 +462,10 @@ module amu_line_dir
       .tag_wr_i     (i2_alloc),
       .tag_wr_slot_i(slot_t'(alloc_slot_q)),
       .tag_wr_line_i(i2_line_q),
-      .i1_valid_i   (dec_valid_i || snp_lookup_i.valid),
-      .i1_line_i    (cam_key),
+      .i1_valid_i   (dec_valid_i),
+      .i1_line_i    (dec_req_i.line_addr),
+      .snp_valid_i  (snp_lookup_i.valid),
+      .snp_line_i   (snp_lookup_i.line_addr),
       .evict_ready_i(evict_ready_i),
       .pin_valid_i  (snp_pin_valid),
       .pin_slot_i   (snp_pin_slot),
@@ -850,7 +859,12 @@ module amu_line_dir
   `AMU_ASSERT(EvictNotClosed, evict_take.valid |-> !closed_q[slot_idx_t'(evict_take.slot)])
   `AMU_ASSERT(EvictNotSnoopPinned,
               evict_take.valid && snp_pin_valid |-> evict_take.slot != snp_pin_slot)
-  `AMU_ASSERT(NoFetchOfLookedUpLine, snp_lookup_i.valid |-> !dec_ready_o)
+  `AMU_ASSERT(
+      NoFetchOfLookedUpLine,
+      snp_lookup_i.valid && dec_valid_i && dec_req_i.line_op && dec_req_i.line_addr == snp_lookup_i.line_addr |-> !dec_ready_o)
+  `AMU_ASSERT(
+      ClassifiedLineNotInI2,
+      snp_pin_valid && i2_valid_q && !i2_side && i2_match |-> i2_slot_q != slot_idx_t'(snp_pin_slot))
   `AMU_ASSERT_KNOWN(DecReadyKnown, dec_ready_o)
   `AMU_ASSERT_KNOWN(IssueValidKnown, issue_o.valid)
   `AMU_ASSERT_KNOWN(FetchValidKnown, fetch_o.valid)

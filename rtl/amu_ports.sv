@@ -56,6 +56,7 @@ module amu_ports
     input  amu_home_snp_flit_t  home_snp_flit_i,
     output logic                home_snp_credit_o,
     output amu_snp_lookup_t     snp_lookup_o,
+    output logic                snp_same_line_o,      // lookup line is the head's, head valid
     input  snp_count_t          snp_tracked_i,
     // Snoop answers on SRSP, for the check of the snoop bound
     input  logic                home_srsp_valid_i,
@@ -352,6 +353,33 @@ module amu_ports
       .srsp_credit_available_i(srsp_credit_o)
   );
 
+  // SNOOPED LINE AGAINST THE HEAD
+  // The directory makes a line op to the snooped line wait in its lookup
+  // cycle. The snoop line is compared in its capture cycle with every value
+  // the head can hold next, and the registered pop selects in the lookup
+  // cycle, so no 42-bit compare reaches head_pop_i. The port flit's compare
+  // runs from a chip input into a flop, which the 20 % input delay allows.
+  line_addr_t snp_line;
+  line_addr_t head_line;
+  line_addr_t tail_line;
+  line_addr_t port_line;
+  logic       snp_next_same;  // a head loaded in this cycle matches
+  logic       snp_free_same_q;
+  logic       snp_kept_same_q;
+
+  assign snp_line = home_snp_flit_i.line_addr;
+  assign head_line = head_q.addr[ADDR_W-1:LINE_OFFSET_W];
+  assign tail_line = tail_head_i.addr[ADDR_W-1:LINE_OFFSET_W];
+  assign port_line = fab_req_flit_i.addr[ADDR_W-1:LINE_OFFSET_W];
+  assign snp_next_same = (tail_count_i != '0) ? snp_line == tail_line : push && snp_line == port_line;
+
+  always_ff @(posedge clk_i) begin
+    snp_free_same_q <= snp_next_same;
+    snp_kept_same_q <= head_valid_q ? snp_line == head_line : snp_next_same;
+  end
+
+  assign snp_same_line_o = pop_q ? snp_free_same_q : snp_kept_same_q;
+
   // PROTOCOL ERRORS
   // A GNT or RSP beat that arrives while the coherent requester is gated
   // answers nothing outstanding, because a fetch or writeback keeps it
@@ -393,6 +421,9 @@ module amu_ports
   // Front buffer
   `AMU_ASSERT(TailBehindHead, (tail_count_i != '0) |-> head_valid_q)
   `AMU_ASSERT(TailBounded, int'(tail_count_i) < DEPTH)
+  `AMU_ASSERT(
+      SnoopSameLineExact,
+      snp_lookup_o.valid |-> snp_same_line_o == (head_valid_q && snp_lookup_o.line_addr == head_line))
   `AMU_ASSERT(HeadHeldUntilPop, head_valid_q && !head_pop_i |=> head_valid_q && $stable(head_q))
   `AMU_ASSERT(NoCreditReturnHeld, head_valid_q |-> (head_q.opcode != OP_CREDIT_RETURN))
   `AMU_ASSERT(HomeMeansEmpty, credits_home_o |-> !head_valid_q)

@@ -1,4 +1,4 @@
-// Tag CAM of the line directory, one search port and one write per cycle.
+// Tag CAM of the line directory, a request and a snoop search port and one write per cycle.
 module amu_tag_cam
   import amu_pkg::*;
 #(
@@ -12,6 +12,8 @@ module amu_tag_cam
     input  line_addr_t             key_i,
     input  logic       [LINES-1:0] valid_i,      // slot holds a line that may match
     output logic       [LINES-1:0] hit_o,
+    input  line_addr_t             snp_key_i,
+    output logic       [LINES-1:0] snp_hit_o,
     input  logic       [LINES-1:0] write_oh_i,   // slot allocated this cycle
     input  line_addr_t             write_line_i
 );
@@ -34,6 +36,7 @@ module amu_tag_cam
   always_comb begin
     for (int s = 0; s < LINES; s++) begin
       hit_o[s] = valid_i[s] && (tag_q[s] == key_i);
+      snp_hit_o[s] = valid_i[s] && (tag_q[s] == snp_key_i);
     end
   end
 

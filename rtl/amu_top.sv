@@ -126,6 +126,7 @@ module amu_top
   logic            gnt_take;
   logic            rsp_take;
   amu_snp_lookup_t snp_lookup;
+  logic            snp_same_line;
   snp_count_t      snp_busy;
   logic            port_proto_err;
 
@@ -177,6 +178,7 @@ module amu_top
       .home_snp_flit_i    (home_snp_flit_i),
       .home_snp_credit_o  (home_snp_credit_o),
       .snp_lookup_o       (snp_lookup),
+      .snp_same_line_o    (snp_same_line),
       .snp_tracked_i      (snp_busy),
       .home_srsp_valid_i  (home_srsp_valid_o),
       .home_srsp_flit_i   (home_srsp_flit_o),
@@ -311,6 +313,7 @@ module amu_top
       .release_o        (line_release),
       .drain_i          (drain),
       .snp_lookup_i     (snp_lookup),
+      .snp_same_line_i  (snp_same_line),
       .snp_busy_o       (snp_busy),
       .snp_query_slot_o (snp_query_slot),
       .snp_fetch_known_i(snp_fetch_known),
