@@ -422,8 +422,12 @@ at full size, sees no compare. It takes three compares of 42 bits, beside
 the 256 of the second search port. The fill rule takes the 256-bit fill-ready OR
 out of the firm decision and adds the closed fill head to the forced-op
 term, one more AND per line in the same reduction of flops. The classify
-term becomes one 8-bit compare of two flops. The synthesis above was run
-without these three changes.
+term becomes one 8-bit compare of two flops. The table was taken without
+these three changes. The same synthesis with them gave these setup slacks:
+929.1 ps to ``dec_ready_o``, 886.7 ps into ``i2_oh_q``, 832.2 ps into
+``i2_hit_q``, 815.2 ps into ``i2_slot_q`` and 201.7 ps worst for the unit.
+The ingress head register and the new compares are in amu_ports, outside
+that run.
 
 The design still misses 6 cycles in these cases:
 
