@@ -282,79 +282,66 @@ while a fill or a snoop is under way on another line. Three rules give this:
 
 A request to the snooped line waits a cycle in I1, so I2 never holds a
 request of the snooped line in the classify cycle, and I2's re-read sees the
-close. A request to another line can be in I2 in the classify cycle. The classify compares slots, so that request does not touch it, and a
-miss it allocates cannot be the snooped line. A barrier op or a decode error
-does not wait, because it has no line (a barrier op carries its barrier
-number in ``addr``).
+close. A request to another line can be in I2 in the classify cycle. The
+classify compares slots, so that request does not touch it, and a miss it
+allocates cannot be the snooped line. A barrier op or a decode error does
+not wait, because it has no line (a barrier op carries its barrier number in
+``addr``).
 
 The same-line compare is made a cycle ahead, in amu_ports, so that no 42-bit
 compare reaches ``dec_ready_o``, which loads the ingress head register. In
 the capture cycle the snoop line is compared with the head register and with
 the value the head takes if it is freed (the oldest FIFO entry, or the port
 flit when the FIFO is empty). In the lookup cycle the registered pop selects
-between the two results. The port flit's compare runs from a chip input
-into a flop, which the 20 % input delay of the SDC leaves ample time for.
+between the two results. The port flit's compare runs from a chip input into
+a flop, which the 20 % input delay of the SDC leaves ample time for.
 
 .. list-table:: Hit timing beside a fill or a snoop, port to response, worst cycles
    :header-rows: 1
-   :widths: 64 18 18
+   :widths: 76 24
 
    * - case
-     - before
-     - now
+     - cycles
    * - a hit to a held line on the port from 4 cycles before C's Grant to 4
-       after, 1 to 4 ops waiting on C, 8 lines held
-     - 9
+       after, 1 to 4 ops waiting on C, 8 lines held (``hit_beside_fill``)
      - 6
    * - the hit that reaches I2 as C's fill head reaches P2, at every
        position of a run of 12 hits to 12 held lines on consecutive cycles,
        6 ops waiting on C, 40 lines held
-     - 16
      - 6
    * - every hit of such a run, the run starting from 14 cycles before C's
-       Grant to 3 after
-     - 16
+       Grant to 3 after (``hit_run_beside_fill``)
      - 11
    * - a hit to a held line on the port from 3 cycles before a Snoop of
-       another held line to 8 after, 8 lines held
-     - 7
+       another held line to 8 after, 8 lines held (``hit_beside_snoop``)
      - 6
 
-The tests ``hit_beside_fill``, ``hit_run_beside_fill`` and
-``hit_beside_snoop`` measure the first, third and fourth rows on every build
-they run on, with response credits always held. The second row and the
-"before" column were measured with a directed test of the same cases on the
-default build. Before, the 9 and the 7 were each at one offset and every
-other offset took 6. In the run the hit that reaches I2 after the fill head
-has yielded 7 times meets it firm, so ``hit_run_beside_fill`` still misses
-(below).
-
-The pipeline model with these rules found no error in 327,834 states.
+The second row was measured with a directed test of the same cases on the
+default build. The tests run on every build listed for them, with response
+credits always held.
 
 The other rules still hold:
 
 - Table ops. An op waits in P2 at most 7 cycles in a row behind hits, and
   P1 is held while it yields. The limit is per op, so during a run the
   table issues about one op in 7 cycles, and a fill head can keep its fill
-  buffer and GNT credit for much longer than 7 cycles. With 8 Grants on
+  buffer and GNT credit much longer than 7 cycles. With 8 Grants on
   consecutive cycles at the start of a run of 40 hits, one ADD waiting on
   each line, the fill heads answered 14, 21, 28, 35 and then 42 cycles after
-  their Grants, against 7 each without the run or before. A run takes every
-  request cycle, so no miss arrives during it, and a Grant that finds every
-  buffer busy waits at the home. The cold-line stream has no hits and is
-  unchanged.
+  their Grants. A run takes every request cycle, so no miss arrives during
+  it, and a Grant that finds every buffer busy waits at the home. The
+  cold-line stream has no hits and does not yield.
 - Snoop bound. A snooped line is still picked first, and its forced op, its
   closed fill head, the lookup cycle and, for an op of its own line, the
-  classify cycle are still firm. The classify sets no snoop-first bit for a
-  line whose op is in P2, so the fill head of a closed line must be firm by
+  classify cycle are firm. The classify sets no snoop-first bit for a line
+  whose op is in P2, so the fill head of a closed line must be firm by
   itself, or the snoop hold could keep it in P2 past the classify and let it
   yield afterwards. An op of another line that yields in the classify cycle
   holds P1 for that cycle only, because the snoop-first bit set at its end
-  makes the op firm in the next cycle, and the pick bits do not show that
-  bit before then anyway. A fill head that yielded before the Snoop arrived
-  leaves its line Filling with the head not issued, which is the forced-op
-  case of the 16-cycle figure under Budgets, so the bound stays at 25
-  cycles. The snoop's lookup is in the same cycle as before.
+  makes the op firm in the next cycle. A fill head that yielded before the
+  Snoop arrived leaves its line Filling with the head not issued, which is
+  the forced-op case of the 16-cycle figure under Budgets, so the bound
+  stays at 25 cycles.
 - Fills. The fill head still issues ahead of every other op of its line,
   passes a close and writes all 512 bits in E5. Only its issue cycle moves.
 - Drain. The drain stops request credits, so a run ends within 8 requests,
@@ -362,72 +349,15 @@ The other rules still hold:
 - One op per cycle to one line. A stream to one line meets no hit, so its
   issue is unchanged.
 
-Cost, from ``make synth`` of amu_line_dir alone as in Line directory area
-(slow corner, before placement), before and after the second search port,
-the same-line compare and the fill rule:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 18 18 18
-
-   * - figure
-     - before
-     - after
-     - change
-   * - amu_tag_cam cells
-     - 68,338
-     - 97,369
-     - +29,031
-   * - amu_tag_cam area, um2
-     - 9,266
-     - 12,318
-     - +3,053
-   * - amu_line_dir cells, all modules
-     - 172,447
-     - 200,174
-     - +27,727
-   * - amu_line_dir area, um2, all modules
-     - 22,100
-     - 25,111
-     - +3,011
-   * - setup slack, request key to ``i2_oh_q``, ps
-     - 949.9
-     - 899.1
-     - -50.8
-   * - setup slack into ``i2_hit_q`` and ``i2_slot_q``, ps
-     - 610.6
-     - 800.4
-     - +189.8
-   * - setup slack to ``dec_ready_o``, ps
-     - 794.4
-     - 716.7
-     - -77.7
-   * - worst setup slack of the unit, ps
-     - 148.2
-     - 219.5
-     - +71.3
-
-The second search port is nearly all of the area, 256 more compares of 42
-bits, about 14 % of the line directory. The unit alone is timed against the
-SDC's port budgets, so its slack is not the full-size figure. The request
-compare no longer waits for the key mux, which was the worst path into
-``i2_hit_q`` and ``i2_slot_q``, but each tag flop now drives two compares,
-and the path into ``i2_oh_q`` lost 51 ps.
-
-The table was taken with the same-line compare inside amu_line_dir, where
-it cost ``dec_ready_o`` 78 ps. The compare now ends in flops in amu_ports,
-so ``dec_ready_o`` sees only a select of two flops by the registered pop and
-the decoded line-op bit, and the ingress head register, which keeps +97 ps
-at full size, sees no compare. It takes three compares of 42 bits, beside
-the 256 of the second search port. The fill rule takes the 256-bit fill-ready OR
-out of the firm decision and adds the closed fill head to the forced-op
-term, one more AND per line in the same reduction of flops. The classify
-term becomes one 8-bit compare of two flops. The table was taken without
-these three changes. The same synthesis with them gave these setup slacks:
-929.1 ps to ``dec_ready_o``, 886.7 ps into ``i2_oh_q``, 832.2 ps into
-``i2_hit_q``, 815.2 ps into ``i2_slot_q`` and 201.7 ps worst for the unit.
-The ingress head register and the new compares are in amu_ports, outside
-that run.
+The second search port costs 29,031 cells and 3,053 um2 in amu_tag_cam
+(``make synth`` of amu_line_dir alone, slow corner, before placement), about
+14 % of the line directory. Each tag flop drives two compares. The fill rule
+takes the 256-bit fill-ready OR out of the firm decision and adds one AND
+per line to the forced-op term, and the classify term is one 8-bit compare
+of two flops. The same-line compare takes three compares of 42 bits in
+amu_ports. Timed alone, the line directory keeps 201.7 ps at its worst
+endpoint and 929.1 ps to ``dec_ready_o``. The full-size figures are in
+Tresco-AMU results, section Synthesis.
 
 The design still misses 6 cycles in these cases:
 
@@ -436,26 +366,24 @@ The design still misses 6 cycles in these cases:
   waits behind the same run. In the 12-hit run of ``hit_run_beside_fill``,
   when C's fill head reaches P2 within the first 5 hits, the hit that meets
   it after its seventh yield answers in 9 to 11 cycles. In runs of 40 hits
-  from C's Grant 4 hits missed, at 10 to 22 cycles, and every other hit took
-  6 (before, 5 missed at 10 to 24). With 8 Grants on consecutive cycles at
-  the start of a 40-hit run 4 hits missed, at 21 to 42 cycles (before, 11
-  missed, also up to 42). Eight request credits carry a request in every
-  cycle without end (Tresco-AMU interface specification, Flow control), so a
-  pipeline that issues one op per cycle cannot serve every hit of such a run
-  in 6 cycles and still issue the table op.
+  from C's Grant 4 hits missed, at 10 to 22 cycles. With 8 Grants on
+  consecutive cycles at the start of a 40-hit run 4 hits missed, at 21 to
+  42 cycles. Eight request credits carry a request in every cycle without
+  end (Tresco-AMU interface specification, Flow control), so a pipeline
+  that issues one op per cycle cannot serve every hit of such a run in 6
+  cycles and still issue the table op.
 - A hit that reaches I2 while the op in P2 is a forced op or a side-chain
   op, while a snooped line waits for its pick, in a snoop's lookup cycle
   with an op in P2, or in its classify cycle with an op of the snooped line
   in P2. It joins its chain and answers in 9 cycles or more. With 4 FP adds
   waiting on the snooped line, a hit on the port in the Snoop's cycle meets
-  that line's op in P2 in the classify cycle and answers in 9 cycles, where
-  it took 7 when I1 waited in every lookup cycle. The other cases were not
-  measured.
+  that line's op in P2 in the classify cycle and answers in 9 cycles. The
+  other cases were not measured.
 
-A limit of 15 yields passed the whole 12-hit run in the prototype and left
-one hit in 18 of a long run, at up to 24 cycles. It also held table ops
-back under barrier traffic long enough that ``barrier_setup_held`` missed
-its wake allowance by a cycle, so we keep 7.
+A limit of 15 yields passed the whole 12-hit run in a trial and left one hit
+in 18 of a long run at up to 24 cycles. It also held table ops back under
+barrier traffic long enough that ``barrier_setup_held`` missed its wake
+allowance by a cycle, so the limit stays at 7.
 
 We rejected these alternatives:
 

@@ -13,8 +13,9 @@ DR36 to DR40 were found in the closure work for the release. DR41 was found
 by a test, and HY1 to HY3 in the review of its fix before the RTL. DR42 to
 DR44 were found by synthesis with a margin kept for layout, and RA1, RB1 and
 RB2 in the review of the credit return and of the DR38 fix before their
-RTL. D1 to D5 are places where the design departs from the architecture
-those cases were found against.
+RTL. DR45 to DR47 were found after the release, and HF1 to HF3 in the review
+of the DR46 fix before its RTL. D1 to D5 are places where the design departs
+from the architecture those cases were found against.
 
 Tests are top-level tests unless marked (unit). A test marked not written yet
 does not exist, and its rule is already in the Tresco-AMU interface
@@ -729,6 +730,49 @@ an op in P2 to a hit and the eviction request register modelled.
      - ``credit_return_cycle_request``, ``credit_return_cycle_snoop``,
        ``credit_return_cycle_grant``, ``credit_return_cycle_rsp``.
        Assertions on each channel's count of spendable credits.
+   * - DR46
+     - Found after the release. A hit valid as a Grant arrives for another
+       line with ops waiting met the fill head firm in P2 and joined its
+       chain (9 cycles, and up to 16 in a run of hits). A hit valid in the
+       cycle a Snoop of another line arrives waited in I1 while the snoop
+       used the CAM (7 cycles).
+     - high
+     - A fill head yields to hits until a snoop closes its line. The snoop
+       lookup has its own CAM search port, and I1 waits only for a line op
+       to the snooped line. A run of more than 7 hits still misses (known
+       issue).
+     - ``hit_beside_fill``, ``hit_beside_snoop``, ``hit_run_beside_fill``
+       (known issue, 11 cycles worst). Pipeline model. Assertions
+       ``FirmNotYielded``, ``YieldLimit``, ``SnoopSameLineExact``.
+   * - HF1
+     - Found in review of the DR46 fix before the RTL. With I1 no longer
+       held in the lookup cycle, a hit to another line reaches I2 in the
+       snoop's classify cycle, where any op in P2 was firm, so it answered
+       in 9 cycles where it took 7 before.
+     - medium
+     - In the classify cycle only an op of the snooped line is firm,
+       found by comparing P2's slot with the classify slot.
+     - ``hit_beside_snoop`` (6 cycles at every offset). A hit in the
+       Snoop's cycle that meets an op of the snooped line in P2 still takes
+       9 (known issue).
+   * - HF2
+     - Found in review of the DR46 fix before the RTL. The same-line compare
+       of the snoop key with the ingress head fed ``dec_ready_o`` and cost
+       it 78 ps, and ``dec_ready_o`` loads the ingress head register, which
+       keeps only a few ps over the 94 ps kept for layout at full size.
+     - medium
+     - The compare is made in the capture cycle in the port logic against
+       every value the head can take next, and the registered pop selects
+       in the lookup cycle.
+     - ``make synth`` at full size. Assertion ``SnoopSameLineExact``.
+   * - HF3
+     - Found in review of the DR46 fix before the RTL. A barrier op carries
+       its barrier number in the line field, so it waited in I1 behind a
+       Snoop of line address 0.
+     - low
+     - I1 waits only for a line op.
+     - No test sends a barrier op beside a Snoop of line 0. Assertion
+       ``NoFetchOfLookedUpLine`` checks the wait of a line op.
    * - DR47
      - Found after the release. The SDC referenced the minimum input delay
        of every inner-unit input to a clock pin inside the unit, but the
