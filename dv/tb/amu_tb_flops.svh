@@ -16,10 +16,10 @@ endfunction
 
 function int unsigned flops_always_on(bit fp_en, bit sync_en);
   case ({fp_en, sync_en})
-    2'b00: return 393;
-    2'b01: return 400;
-    2'b10: return 393;
-    2'b11: return 400;
+    2'b00: return 395;
+    2'b01: return 402;
+    2'b10: return 395;
+    2'b11: return 402;
     default: return 0;
   endcase
 endfunction
@@ -78,10 +78,10 @@ endfunction
 
 function string flops_always_on_parts(bit fp_en, bit sync_en);
   case ({fp_en, sync_en})
-    2'b00: return "u_apb_port 34, u_ports 314, u_power_ctrl 42, u_reset_sync 3";
-    2'b01: return "amu_top 1, u_apb_port 34, u_ports 314, u_power_ctrl 48, u_reset_sync 3";
-    2'b10: return "u_apb_port 34, u_ports 314, u_power_ctrl 42, u_reset_sync 3";
-    2'b11: return "amu_top 1, u_apb_port 34, u_ports 314, u_power_ctrl 48, u_reset_sync 3";
+    2'b00: return "u_apb_port 34, u_ports 316, u_power_ctrl 42, u_reset_sync 3";
+    2'b01: return "amu_top 1, u_apb_port 34, u_ports 316, u_power_ctrl 48, u_reset_sync 3";
+    2'b10: return "u_apb_port 34, u_ports 316, u_power_ctrl 42, u_reset_sync 3";
+    2'b11: return "amu_top 1, u_apb_port 34, u_ports 316, u_power_ctrl 48, u_reset_sync 3";
     default: return "";
   endcase
 endfunction
