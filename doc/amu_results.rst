@@ -68,6 +68,14 @@ Figures from ``make test``, default build, home latency 60 cycles.
      - at most 6 cycles
      - 6 cycles for every opcode, also after 40 and 1,000 idle cycles with every gate closed, and with FP adds to other lines waiting at issue
      - ``hit_latency_opcodes``, ``hit_latency_idle``, ``hit_latency_fp_background``
+   * - line-store hit beside a fill or a snoop of another line
+     - at most 6 cycles
+     - 6 cycles at every offset from 4 cycles before a Grant to 4 after, and from 3 cycles before a Snoop to 8 after
+     - ``hit_beside_fill``, ``hit_beside_snoop``
+   * - line-store hit, in a run of 12 hits on consecutive cycles around a Grant whose line has 6 ops waiting
+     - at most 6 cycles
+     - 11 cycles worst, 5 of 216 hits late (missed, see the known issues)
+     - ``hit_run_beside_fill``
    * - line-store hit, in a run of hits on consecutive cycles while a table op of another line waits in P2
      - at most 6 cycles
      - 6 cycles for the first 7 hits, then 9, 10, 11, 12 and 13 for the 8th to 12th (missed, see the known issues)
@@ -164,7 +172,7 @@ Every check of the release, on this tree:
      - 28 caught, 3 proved equivalent, none waived
    * - ``make synth``
      - no negative setup slack at full size, and 94 ps kept at every endpoint
-     - worst +97.0 ps
+     - worst +139.6 ps
    * - ``make pnr``
      - every unit routed with no DRC violation and no negative setup or hold slack at WC and BC
      - 7 of 7 blocks pass
@@ -180,10 +188,10 @@ Synthesis
 ---------
 
 ``make synth`` (ASAP7, default sizes, FP_EN and SYNC_EN 1, hierarchical synthesis, slow corner, before
-placement and with ideal clocks) gives 291,157 cells and 28 register-file macros. Flops are counted
+placement and with ideal clocks) gives 322,608 cells and 28 register-file macros. Flops are counted
 from the Yosys elaboration by ``scripts/flop_count.py``, with the RAM macros left out. We keep 94 ps (5 %
 of the period) of setup slack at every endpoint as the allowance for clock skew and wire delay, since
-the full-size design is not laid out here. Every endpoint keeps it, the worst at +97.0 ps.
+the full-size design is not laid out here. Every endpoint keeps it, the worst at +139.6 ps.
 
 .. list-table::
    :header-rows: 1
@@ -197,87 +205,87 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - worst path, start to end
    * - line directory, chains and snoop trackers
      - ``u_line_dir``
-     - 172,549
+     - 202,040
      - 4
      - 19,526
-     - 309.6
-     - ``u_line_chain`` FP add hazard slot to an issue pick round-robin bit
+     - 288.6
+     - ``u_snoop`` tracker phase to a line state flop
    * - sync engine
      - ``g_sync``
-     - 33,493
+     - 35,592
      - 0
      - 3,685
-     - 584.3
-     - monitor pick pointer to a keyed-line flag
+     - 562.7
+     - ``u_exec`` monitor event register to a keyed-line flag
    * - request table and responses
      - ``u_req_table``
-     - 30,806
+     - 30,621
      - 5
      - 4,248
-     - 604.8
-     - ``u_line_dir`` head entry to the E1 entry register
+     - 582.7
+     - ``u_line_dir`` snoop tracker phase to the E1 entry register
    * - coherent requester
      - ``u_coh_req``
-     - 29,041
+     - 28,797
      - 3
      - 8,701
-     - 203.0
+     - 209.2
      - ``u_line_dir`` snoop tracker phase to the GrantAck queue count
    * - execute pipeline and FP adder
      - ``u_exec``
-     - 11,835
+     - 11,787
      - 0
      - 987
-     - 456.5
+     - 345.6
      - monitor event register to a completion register
    * - ingress FIFO and decode
      - ``u_ingress``
-     - 8,366
+     - 8,491
      - 0
      - 1,403
-     - 696.2
+     - 728.7
      - ``u_line_dir`` I2 slot to an ingress FIFO entry
    * - ports (always on)
      - ``u_ports``
-     - 2,230
+     - 2,454
      - 0
-     - 314
-     - 97.0
+     - 316
+     - 139.6
      - ``u_line_dir`` snoop tracker phase to the SRSP credit counter
    * - line store
      - ``u_line_store``
      - 1,752
      - 16
      - 8
-     - 445.6
+     - 448.2
      - ``u_exec`` E5 register to a macro write mask pin
    * - top level
      - ``(top)``
-     - 938
+     - 927
      - 0
      - 1
-     - 793.7
+     - 749.5
      - ``apb_paddr_i`` to ``apb_prdata_o``
    * - registers
      - ``u_regs``
      - 62
      - 0
      - 69
-     - 1060.0
+     - 1021.9
      - ``apb_paddr_i`` to the error capture register
    * - power control (always on)
      - ``u_power_ctrl``
      - 48
      - 0
      - 48
-     - 1043.0
-     - barrier wake flag to a quiet counter
+     - 1094.5
+     - ``u_req_table`` parked-wait count to a quiet counter
    * - APB port (always on)
      - ``u_apb_port``
      - 34
      - 0
      - 34
-     - 1132.9
+     - 1088.5
      - ``apb_paddr_i`` to the read data register
    * - reset synchronizer (always on)
      - ``u_reset_sync``
@@ -288,9 +296,9 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - its own release flop
    * - total
      -
-     - 291,157
+     - 322,608
      - 28
-     - 39,027
+     - 39,029
      -
      -
 
@@ -368,19 +376,27 @@ its share of these sizes:
      - 2
 
 
-- The units are synthesized flat. The five always-on units (ports, APB port, registers, power control
-  and reset synchronizer) are laid out together in ``syn/amu_always_on.sv``, a block for layout only in
-  which each keeps its own ports.
+- The units are synthesized flat. The four always-on units (ports, APB port, power control and reset
+  synchronizer) and the registers are laid out together in ``syn/amu_always_on.sv``, a block for layout
+  only in which each keeps its own ports. The registers run there behind their own clock gate, enabled
+  by the power control, as in the top level.
 - The execute unit and the line store are laid out together in ``syn/amu_datapath.sv``, another block for
   layout only, wired as in the top level, so the macros' write address, write enables and lane mask come
   from the execute unit's E5 flops on the same clock tree. Laid out alone, the line store drove its
   macros straight from its ports and missed hold.
 - The glue of ``amu_top`` itself (clock gates, the drain register and the unit enables) is not laid out.
-- A unit's ports get the top level's port delays, 20 % of the period at most and 5 % at least.
-- Every input of an inner unit (all but the always-on block) is launched in the top level by a flop on
-  the same clock tree, so its minimum input delay is referenced to a clock pin inside the unit, a line
-  store macro's in the datapath block and a flop's elsewhere. The maximum delay stays at the ideal
-  clock edge, on a virtual clock of the same period. The reason is beside the rule in the SDC.
+- A unit's ports get the top level's port delays, 20 % of the period at most and 5 % at least, at the
+  ideal clock edge.
+- An input of an inner unit that ``amu_top`` drives from a flop on the same clock tree has its minimum
+  input delay referenced to a clock pin inside the unit, a line store macro's in the datapath block and
+  a flop's elsewhere, with the maximum delay at the ideal edge on a virtual clock of the same period.
+- The inputs that ``amu_top`` wires from its own ports, directly or through the always-on port logic
+  without a flop, keep the port delays at the ideal edge, because the peer launches them. They are
+  ``fab_req_flit_i`` and ``tail_push_i`` of the ingress, ``home_gnt_valid_i``, ``home_gnt_flit_i``,
+  ``gnt_take_i``, ``home_rsp_flit_i`` and ``rsp_take_i`` of the coherent requester, and ``setup_i`` of
+  the sync engine, which the registers decode from APB in the same cycle. Every other inner-unit input
+  reaches the chip ports only through a flop, as a trace of the flattened top level's combinational
+  cones shows. Both rules are in the SDC with their reasons.
 - The false path on ``rst_ni`` applies to the top level only, so a unit's reset release is timed.
 - The clock pin sits in the middle of the bottom edge with no other pin within 1 um of it
   (``syn/io_pins.tcl``), because with pins on neighbouring tracks the router could not keep the M5
@@ -555,7 +571,7 @@ Known issues
 ------------
 
 Tests listed in ``dv/known_issues.list`` run in every ``make test`` and are reported, but do not fail it.
-No test is listed there at present.
+Of the AMU's tests, ``hit_run_beside_fill`` is listed there.
 
 .. list-table::
    :header-rows: 1
@@ -571,7 +587,7 @@ No test is listed there at present.
    * - snoop bound of 25 cycles
      - derived in the design notes from the answers ahead of a snoop, and proved only for the snoop windows that fit the formal depths, where two snoops are never outstanding together. The tests saw 19 at most
    * - hit latency behind table ops
-     - a hit takes E1 from a table op in P2, but an op that has given way to 7 hits in a row keeps it, as do fill heads, forced ops, side-chain ops, a pick with a fill or snooped line waiting and a snoop's lookup and classify cycles. A hit that meets such an op joins its chain. In ``hit_run_behind_table_op`` the first 7 hits of a run on consecutive cycles answer in 6 cycles and the 8th to 12th in 9, 10, 11, 12 and 13 (12 at most on the small build), against the 6-cycle target. The design notes give the rule
+     - a hit takes E1 from a table op in P2, but an op that has given way to 7 hits in a row keeps it, as do forced ops, side-chain ops, the fill head of a line a snoop has closed, a pick with a snooped line waiting, a snoop's lookup cycle and, for an op of the snooped line, its classify cycle. A hit that meets such an op joins its chain. ``hit_run_beside_fill`` (a run of 12 hits around a Grant whose line has 6 ops waiting) misses with 11 cycles worst, 5 of its 216 hits late, and is listed in ``dv/known_issues.list``. In ``hit_run_behind_table_op`` the first 7 hits of a run on consecutive cycles answer in 6 cycles and the 8th to 12th in 9 to 13. A hit in a Snoop's cycle that meets an op of the snooped line in P2 takes 9. A single-issue pipeline cannot serve every hit of a run longer than the yield limit in 6 cycles and still issue the table op, and the design notes give the rule and the alternatives rejected
    * - cases seen only in part
      - ``request_no_credit`` cannot see at the ports whether the ingress FIFO has a free entry, except in the link-up cycle and in a drained unit. ``side_chain_meets_p2``, ``hit_run_behind_table_op`` and ``snoop_before_stale_writeback`` infer P2 and the evictor's choice from response and port timing, since they see only the ports. ``snoop_meets_eviction_placed`` starts every round from a reset unit with freshly filled lines, so it does not see an eviction among traffic to other lines, and in none of its rounds is an op performed before the release. In ``snoop_before_stale_writeback`` the competing requester's write always came before the stale WriteBack was dropped, and only the word it writes tells a refetch from a stale copy. The forward-progress count's boundary is pinned by ``snoop_progress_boundary``'s own count from the ports. The reference model's check alone does not see its count moved a cycle, because the unit returns no request credit three cycles after a snoop. ``snoop_during_drain`` and ``snoop_grantack_contention`` check the 25-cycle bound and nothing tighter, since the specification states nothing tighter. With a SnpResp held back for queued GrantAcks, or for victim reads, in a copy of the RTL, the test aimed at that case fails on the default build and passes on the small build, where at most 4 GrantAcks queue and victim reads are too sparse to push an answer past 25 cycles. The return of the request credits after link-up is checked only in ``reset_first_cycle``
    * - pipeline model blind spots
