@@ -6,20 +6,23 @@ These are the figures of Tresco-AMU release 1.0, each from the make target named
 Continuous integration
 ----------------------
 
-``.ci/run`` now runs the test command over both blocks and the system test.
-One run on a clean clone of this tree with an empty HOME, on eight cores and
-with a timing run of the home node beside it for about four minutes, passed in 34 min 31 s, with 201 min 50 s of user and 9 min 9 s of system
-processor time. It ran lint and elab of the six builds, 204 AMU test runs with
-none failed, 91 home node runs passed and 2 failed, 4 system test runs passed
-and 1 failed (the three failures are known issues), coverage as below, formal
-in 367 s, and 61 mutant rows, of which 52 were caught, 6 proved equivalent, 2
-waived and 1 a known issue.
+``.ci/run`` runs the test command over both blocks and the system test. One
+run on a clean clone of this tree's RTL and tests with an empty HOME, on
+eight cores shared with a layout on four of them, a full-size synthesis and
+the gate-level run, passed in 38 min 56 s. It ran lint and elab of the six
+builds, 220 AMU test runs (218 passed, and ``hit_run_beside_fill`` failed on
+its two builds as a known issue), 100 home node runs (98 passed, 2 known
+issues), 5 system test runs (all passed), coverage as below, formal in 576 s,
+and 61 mutant rows, of which 52 were caught, 6 proved equivalent, 2 waived
+and 1 a known issue. The tree then took only documents and the regenerated
+flop counts of the testbench, after which ``idle_power`` was run again.
 
-No run on two cores was made of this tree. Its processor time alone, spread
-over two cores, comes to about 105 minutes, over the 100 minutes that a
-two-core machine must stay under, so the home node's additions must be
-balanced against that before the next landing on such a machine. The rest
-of this section gives the runs of the AMU's release tree.
+No run on two cores was made of this tree, and its processor time was not
+measured. That of the tree before it, spread over two cores, came to about
+105 minutes, over the 100 minutes that a two-core machine must stay under,
+and this tree adds 16 AMU and 7 home node test runs, so the suite must be
+balanced against that before a landing on such a machine. The rest of this section gives the
+runs of the AMU's release tree.
 
 ``.ci/run`` installs what it needs and runs the test command on a clean clone with an empty HOME.
 Every parallel step takes its job count from the cores the machine has (``nproc``): the simulation
@@ -102,11 +105,11 @@ Figures from ``make test``, default build, home latency 60 cycles.
      - ``barrier_arrival_rate``
    * - clock enables with no traffic
      - under 5 % of flop-cycles
-     - 1.025 % with nothing held, and the same with 96 waits parked on 32 keys and 48 lines held
+     - 1.030 % with nothing held, and the same with 96 waits parked on 32 keys and 48 lines held
      - ``idle_power``
    * - snoop answered, snoop to answer on the ports
      - the stated 25 cycles
-     - 17 cycles worst in a random snoop stream, 19 with four snoops and eight fills competing, 18 against queued GrantAcks, 13 during a drain or an eviction stream, 12 with dirty snoops arriving behind a clean one, 13 at the forward-progress count's boundary, 5 against evictions placed by cycle
+     - 17 cycles worst in a random snoop stream, 18 with four snoops and eight fills competing, 17 against queued GrantAcks, 12 during a drain, 9 in an eviction stream, 12 with dirty snoops arriving behind a clean one
      - ``snoop_bound``, ``close_snoop_contended``, ``snoop_grantack_contention``, ``snoop_during_drain``, ``snoop_answer_order``, ``snoop_progress_boundary``, ``snoop_meets_eviction_placed``
 
 
@@ -123,10 +126,10 @@ not for each source line.
      - measured (``make coverage``)
    * - line points of ``rtl/``
      - 90 %
-     - 100 % (424 of 424)
+     - 100 % (425 of 425)
    * - branch points of ``rtl/``
      - 90 %
-     - 100 % (668 of 668)
+     - 100 % (672 of 672)
    * - cover points of the test plan and the RTL
      - every one hit
      - 140 of 140
@@ -337,7 +340,7 @@ The section Reductions of *Protocol models* gives the details, and what the pipe
 Layout
 ------
 
-Even at its least sizes the whole top level synthesizes to 56,565 cells (``make gls``, flat), past the
+Even at its least sizes the whole top level synthesizes to 58,375 cells (``make gls``, flat), past the
 40,000 that the flow lays out in one piece on these machines. The execute datapath, the 8-entry ingress
 FIFO, the request table's small arrays (kept in flops below 4,096 bits) and the 561-bit flit registers
 do not shrink with the sizes. ``make pnr`` therefore lays out each unit on its own, from the same ``syn/config.mk`` and
@@ -562,7 +565,7 @@ Icarus cannot read the RTL (it does not take ``inside``). Neither target runs in
    * - target
      - result
    * - ``make gls``
-     - pass on the netlist of the current RTL (56,565 cells): 33 requests in 377 cycles, every control output known from the first cycle after reset and low in reset
+     - pass on the netlist of the current RTL (58,375 cells): 33 requests in 377 cycles, every control output known from the first cycle after reset and low in reset
    * - ``make gls-rtl``
      - pass on the current RTL: the same 33 requests in 377 cycles, on random initial state (seed 1)
 
@@ -579,13 +582,13 @@ Of the AMU's tests, ``hit_run_beside_fill`` is listed there.
    * - item
      - reason
    * - layout
-     - the whole top level is 56,565 cells at its least sizes (``make gls``), so ``make pnr`` lays it out unit by unit, and every unit passes. The glue of ``amu_top`` (clock gates, the drain register and the unit enables) is not laid out, and a unit's inputs are timed against the SDC's port delays and the inner-unit rule, not against its real neighbours. The line store alone missed hold after two attempts and is laid out only with the execute unit
+     - the whole top level is 58,375 cells at its least sizes (``make gls``), so ``make pnr`` lays it out unit by unit, and every unit passes. The glue of ``amu_top`` (clock gates, the drain register and the unit enables) is not laid out, and a unit's inputs are timed against the SDC's port delays and the inner-unit rule, not against its real neighbours. The line store alone missed hold after two attempts and is laid out only with the execute unit
    * - sync engine area
-     - 33,493 cells in ``make synth`` (35,654 alone, ``make synth-sync``), against a target of 20,000. The 64 barrier records stay in flops with two read and two write ports, because the op in E2 reads and writes its record in one cycle. The design notes say what moving them to a register file needs
+     - 35,592 cells in ``make synth`` (35,654 alone, ``make synth-sync``), against a target of 20,000. The 64 barrier records stay in flops with two read and two write ports, because the op in E2 reads and writes its record in one cycle. The design notes say what moving them to a register file needs
    * - line directory area
-     - 172,549 cells in ``make synth``. The tag CAM alone is about 68,000 and the line records most of the rest, since a fully associative search of 256 lines keeps them in flops
+     - 202,040 cells in ``make synth``. The tag CAM alone is about 97,000, with its second search port for the snoop lookup, and the line records most of the rest, since a fully associative search of 256 lines keeps them in flops
    * - snoop bound of 25 cycles
-     - derived in the design notes from the answers ahead of a snoop, and proved only for the snoop windows that fit the formal depths, where two snoops are never outstanding together. The tests saw 19 at most
+     - derived in the design notes from the answers ahead of a snoop, and proved only for the snoop windows that fit the formal depths, where two snoops are never outstanding together. The tests saw 18 at most
    * - hit latency behind table ops
      - a hit takes E1 from a table op in P2, but an op that has given way to 7 hits in a row keeps it, as do forced ops, side-chain ops, the fill head of a line a snoop has closed, a pick with a snooped line waiting, a snoop's lookup cycle and, for an op of the snooped line, its classify cycle. A hit that meets such an op joins its chain. ``hit_run_beside_fill`` (a run of 12 hits around a Grant whose line has 6 ops waiting) misses with 11 cycles worst, 5 of its 216 hits late, and is listed in ``dv/known_issues.list``. In ``hit_run_behind_table_op`` the first 7 hits of a run on consecutive cycles answer in 6 cycles and the 8th to 12th in 9 to 13. A hit in a Snoop's cycle that meets an op of the snooped line in P2 takes 9. A single-issue pipeline cannot serve every hit of a run longer than the yield limit in 6 cycles and still issue the table op, and the design notes give the rule and the alternatives rejected
    * - cases seen only in part

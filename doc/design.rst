@@ -1479,9 +1479,9 @@ Budgets
        half load. No cycle may be added between slot allocation, ReadUnique,
        Grant and slot release.
    * - under 5 % of flop-cycles with no traffic
-     - Only the always-on part is clocked when idle: 400 flops in the default
+     - Only the always-on part is clocked when idle: 402 flops in the default
        build, counted from the Yosys elaboration (``scripts/flop_count.py``).
-       ``idle_power`` measured 1.026 %, the same with 96 waits parked.
+       ``idle_power`` measured 1.030 %, the same with 96 waits parked.
    * - snoop answered within a stated bound
      - We state 25 cycles. A lone dirty snoop that needs its forced op takes
        16: lookup 1, classify and force 1, pick and issue 2, E1 to E5 5, the

@@ -45,11 +45,11 @@ and every check of the release passed. Its misses stand in the known issues with
 
 | target | required | measured | make target |
 |---|---|---|---|
-| line-store hit, request to response | at most 6 cycles | 6 cycles for every opcode; 9 to 13 in a run of 8 or more hits behind a waiting table op (known issue) | `make test` |
+| line-store hit, request to response | at most 6 cycles | 6 cycles for every opcode, and beside fills and snoops of other lines; 9 to 13 in a run of 8 or more hits behind a waiting table op, and 11 worst in a run of 12 around a Grant (known issue) | `make test` |
 | same-line stream after the first fill | 1 per cycle | 1.000 | `make test` |
 | distinct cold lines, home at 60 cycles | 0.5 per cycle | 0.519 | `make test` |
-| clock enables with no traffic | under 5 % of flop-cycles | 1.025 % | `make test` |
-| snoop to answer | the stated 25 cycles | 19 worst | `make test` |
+| clock enables with no traffic | under 5 % of flop-cycles | 1.030 % | `make test` |
+| snoop to answer | the stated 25 cycles | 18 worst | `make test` |
 | line and branch coverage of the AMU's RTL | 90 % | 100 % and 100 %, 140 of 140 cover points | `make coverage` |
 | port properties, bounded proofs | pass | 9 tasks pass | `make formal` |
 | deliberate test bugs | caught or proved equivalent | 28 caught, 3 equivalent, none waived | `make mutants` |
@@ -155,12 +155,14 @@ Register headers: `include/amu_regs.h` and `include/amu_hn_regs.h`.
 Tests listed in `dv/known_issues.list` run in every `make test` and are reported, but do not fail it.
 The full list, with figures, is in the two results documents. In short:
 
-- AMU: a run of 8 or more hits behind a waiting table op answers in 9 to 13 cycles against 6; the sync
-  engine (33,493 cells against 20,000) and line directory are large; the snoop bound is proved only
-  inside the formal windows.
+- AMU: a run of 8 or more hits on consecutive cycles while a table op waits answers in 9 to 13 cycles
+  against 6, and 11 at worst in a run of 12 around a Grant whose line has ops waiting
+  (`hit_run_beside_fill`); the sync engine (35,592 cells against 20,000) and line directory are large;
+  the snoop bound is proved only inside the formal windows.
 - Home node: full-size timing misses 533 MHz; a miss whose set is full checks a single victim way and
   waits for that way's transaction even when another way's line is free
   (`hn_model_wake_in_end_cycle`, `hn_model_victim_in_h1_retried`); one mutant row (H09) is not proved
   equivalent; coverage, proofs, layout and the gate-level run are not done.
-- CI: 34 min 31 s on eight cores; no two-core run was made, and the processor time alone comes to
-  about 105 minutes on two cores, over the 100 minutes such a machine must stay under.
+- CI: 38 min 56 s on eight cores shared with a layout; no two-core run was made, and the tree before
+  this one needed about 105 minutes of processor time on two cores, over the 100 minutes such a
+  machine must stay under.
