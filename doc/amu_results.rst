@@ -323,15 +323,16 @@ Protocol models
 ---------------
 
 ``make model`` runs both rumur models and prints each one's states and run time. It needs Debian's
-``rumur`` package, which ``make model`` does not install. In the last run (``taskset -c 0-3 make model``, 4
-threads on four cores shared with test builds, load about 8) both finished with no error: the protocol
-model with 2,850,176 states in 68 s and the pipeline model with 324,170 states in 237 s, inside the
+``rumur`` package, which ``make model`` does not install. In the last run of the AMU's two models
+(``make model MODELS="amu_pipeline amu_protocol"``, 4 threads on a machine shared with a layout run)
+both finished with no error: the protocol model with 2,850,176 states in 56 s and the pipeline model
+with 327,834 states in 165 s, inside the
 five-minute limit. The pipeline model gives up a snooped line in the cycle after its answer, as the RTL does from
 the snoop tracker's SENT phase, lets a fast-path hit take E1 from an op in P2 that is not firm, with at
 most 7 yields in a row for an op of its own line, and sends an eviction a cycle after its line turns
 Evicting, from the eviction request register. It leaves out input values that change nothing and
 keeps one state of each pair that differs only by a shift of values and sequence numbers. Deliberate
-bugs applied to scratch copies were reported: in the release, in the yield (a forced op or fill head
+bugs applied to scratch copies were reported: in the release, in the yield (a forced op
 that yields, a yield while a snooped line waits for the pick, a P2 op replaced after a yield) and in
 the eviction register (a snoop in the send cycle that finds the line not yet Evicting, and an eviction
 taken in the lookup cycle of its line's snoop). Neither model covers the sync engine or power control.

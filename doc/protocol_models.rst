@@ -32,7 +32,7 @@ limit. The verifier exits non-zero on any error, including a cover property
 that was never hit, so every cover below is also a check that its case is
 reachable.
 
-.. list-table:: Results of ``make model`` (rumur v2025.02.02, gcc -O2 -mcx16, 4 threads, run as ``taskset -c 2-7 nice make model`` on an 8-core machine shared with a layout run on cores 2 to 7 and CI on cores 0 and 1, load 6 to 8, two runs)
+.. list-table:: Results of ``make model MODELS="amu_pipeline amu_protocol"`` (rumur v2025.02.02, gcc -O2 -mcx16, 4 threads, on an 8-core machine shared with a layout run and test builds)
    :header-rows: 1
 
    * - model
@@ -43,28 +43,21 @@ reachable.
    * - ``amu_protocol``
      - 2,850,176
      - 12,385,984
-     - 38 s to 58 s
-     - no error, 18 covers hit
+     - 56 s
+     - no error
    * - ``amu_pipeline``
-     - 324,170
-     - 2,142,015
-     - 96 s to 153 s
-     - no error, 30 covers hit
+     - 327,834
+     - 2,316,198
+     - 165 s
+     - no error
 
 Run times are wall clock, as printed by ``make model``, for the verifier
 alone. The liveness pass runs on one thread and takes more than half of the
 pipeline run. Before the reductions described under `Reductions`_, the
-pipeline model reached 541,880 states with 8,632,304 rules fired, and ran for
-234 s on a lightly loaded machine and for 308 s to 352 s under load, past the
-limit. After the reductions it reached 270,940 states in 75 s. Giving up the
-line in the cycle after its answer, as the RTL does from the tracker's SENT
-phase, brought it to 279,828 states in 81 s. The yield of an op in P2 to a
-hit (see `Hits that take E1 from P2`_) brought it to 323,990 states. The
-model without the yield took 157 s in a run under a similar load, so most of
-the rise from 81 s is load. The eviction request register (see `Eviction
-request register`_) brought it to the 324,170 states above. The model from
-before that change reached its 323,990 states in 113 s in a run just before
-these, at load 5 to 6.
+pipeline model reached 541,880 states and ran past the limit under load.
+After them, with the release a cycle after the answer, the yield of an op in
+P2 to a hit, the eviction request register and the rules of `Hits that take
+E1 from P2`_, it reaches the 327,834 states above.
 
 Protocol model
 --------------
@@ -262,13 +255,17 @@ the next cycle. The model has three kinds of yield:
 * a hit of another line takes E1 from the op of another line in P2, which
   our line sees only as a cycle in which P1 makes no pick.
 
-Our op in P2 is firm when it is our fill head or our forced op, when any
-top-class pick bit is set (``ready_first`` of either slot), when a snoop is
-in its lookup cycle (a snoop of any line, since each takes the CAM port),
-when a snoop of our line is in its classify cycle (the cycle after its
-lookup), or when it has yielded HIT_YIELDS = 7 times in a row. The count
-is kept exactly for our op and cleared in every cycle without a yield. No
-hit takes E1 while issue is held for a release read.
+Our op in P2 is firm when it is our forced op, our fill head once a snoop
+has closed our line, when the pick bit of a closed line is set
+(``ready_first`` of a slot whose snoop has closed it), when a snoop is in its
+lookup cycle, when a snoop of our line is in its classify cycle (the cycle
+after its lookup), or when it has yielded HIT_YIELDS = 7 times in a row. Our
+fill head yields like any other op until a snoop closes the line, and a fill
+waiting for its pick makes nothing firm. The snoop lookup has its own CAM
+port, so a request in I1 waits only when it is to the snooped line, and the
+evictor leaves only the looked-up line alone. The count is kept exactly for
+our op and cleared in every cycle without a yield. No hit takes E1 while
+issue is held for a release read.
 
 For an op of another line, the rules that belong to that line (its fill
 head, forced op or side-chain op, its own pick bits and the classify of its
