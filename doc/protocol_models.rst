@@ -546,7 +546,10 @@ offers the line read of another line while E1 reads stops at ``other-line
 read input left out wrongly`` after 7,244 states.
 
 For the yield of an op in P2 to a hit, we applied the bugs below to scratch
-copies of the model and ran them with the options of ``make model``.
+copies of the model and ran them with the options of ``make model``. They
+were run on the model in which every fill head was firm, and were not
+repeated after fill heads were made to yield until a snoop closes their
+line.
 
 .. list-table::
    :header-rows: 1
