@@ -416,10 +416,10 @@ missing report or a line it does not understand. Cells after layout include buff
 leave out tap and filler cells.
 
 Figures from ``make pnr`` (run as ``make pnr-unit UNIT=name`` for each unit, one at a time, then
-``make pnr-report``), every unit laid out from the current RTL with the current config and SDC. A second
-``make pnr`` of the same RTL, config and SDC gave the same figures for the first six units, apart from
-peak memory. Its run of ``coh_req`` was still routing when this table was written, so that row is from
-the first run only.
+``scripts/pnr_report.py`` over the units laid out). The always-on block, the ingress, the sync engine,
+the line directory and the coherent requester were laid out from this tree's RTL, config and SDC. The
+datapath block and the request table rows are from the run before, whose RTL, config and constraints
+for those two units this tree leaves as they were.
 
 .. list-table::
    :header-rows: 1
@@ -451,30 +451,30 @@ the first run only.
      - 6.6
      - pass
    * - always_on
-     - 3,175
-     - 5,172 + 0
-     - 5,877 of 5,877
+     - 3,374
+     - 5,809 + 0
+     - 6,512 of 6,512
      - 0
-     - 526.9 / 0.0
-     - 26.1 / 0.0
-     - 863.9 / 0.0
-     - 34.8 / 0.0
-     - 551
-     - 54.2
-     - 2.4
+     - 570.1 / 0.0
+     - 22.3 / 0.0
+     - 882.2 / 0.0
+     - 34.9 / 0.0
+     - 611
+     - 56.2
+     - 2.6
      - pass
    * - ingress
      - 8,376
-     - 8,598 + 0
-     - 8,963 of 8,963
+     - 9,040 + 0
+     - 9,405 of 9,405
      - 0
-     - 548.1 / 0.0
-     - 86.8 / 0.0
-     - 927.8 / 0.0
-     - 49.6 / 0.0
-     - 1,283
-     - 41.8
-     - 3.8
+     - 544.8 / 0.0
+     - 33.1 / 0.0
+     - 928.6 / 0.0
+     - 48.4 / 0.0
+     - 1,315
+     - 42.8
+     - 3.9
      - pass
    * - req_table
      - 13,201
@@ -491,42 +491,42 @@ the first run only.
      - pass
    * - sync
      - 1,833
-     - 2,185 + 0
-     - 2,287 of 2,287
+     - 2,208 + 0
+     - 2,310 of 2,310
      - 0
-     - 331.6 / 0.0
-     - 81.2 / 0.0
-     - 760.0 / 0.0
+     - 337.9 / 0.0
+     - 28.7 / 0.0
+     - 763.9 / 0.0
      - 37.0 / 0.0
-     - 250
-     - 44.1
+     - 252
+     - 44.4
      - 1.9
      - pass
    * - line_dir
-     - 10,802
-     - 12,116 + 0
-     - 12,394 of 12,394
+     - 11,686
+     - 13,002 + 0
+     - 13,279 of 13,279
      - 0
-     - 48.5 / 0.0
-     - 64.0 / 0.0
-     - 704.8 / 0.0
-     - 29.1 / 0.0
-     - 1,570
-     - 43.6
-     - 4.8
+     - 66.9 / 0.0
+     - 67.0 / 0.0
+     - 705.9 / 0.0
+     - 28.6 / 0.0
+     - 1,671
+     - 43.5
+     - 5.0
      - pass
    * - coh_req
      - 13,237
-     - 16,508 + 1
-     - 17,898 of 17,898
+     - 20,401 + 1
+     - 21,791 of 21,791
      - 0
-     - 188.5 / 0.0
-     - 57.0 / 0.0
-     - 792.8 / 0.0
-     - 13.1 / 0.0
-     - 2,747
-     - 45.4
-     - 6.1
+     - 188.8 / 0.0
+     - 41.0 / 0.0
+     - 782.7 / 0.0
+     - 13.3 / 0.0
+     - 3,031
+     - 50.1
+     - 6.8
      - pass
 
 
@@ -534,12 +534,14 @@ Slack is given as worst slack and total negative slack.
 
 Every unit passed on the run in the table. Earlier runs failed as follows. The request table left two
 M5 spacing violations between its clock pin and the neighbouring port pins on its first run, and
-routed clean once the clock pin had free tracks beside it. The coherent requester stopped in clock tree
-synthesis at the hold buffer limit on its first run (-151.7 ps on its flit registers, fed from its
-ports), missed hold at the fast corner by 2.3 ps on its second, with the inner-unit input delay rule (a
-register-file read address driven straight from a pointer flop), and passed on its third, with 20 ps of
-hold margin and the current RTL. Before the datapath block, the line store alone missed hold by
-102.6 ps after two attempts, because its macro pins were driven straight from its ports.
+routed clean once the clock pin had free tracks beside it. The coherent requester, with its GNT and RSP
+inputs at the ideal clock edge, stopped in clock tree synthesis at the flow's cap of hold buffers (20 %
+of the instances) on its first run at that edge, with -151.7 ps on its flit registers, and again on the
+run before the one in the table, after 3,487 buffers on its fill buffers. The always-on block, once its
+registers ran behind their clock gate, stopped at the same cap after 976 buffers on its APB inputs. With the cap raised to 40 % for these two units
+(``syn/cts_repair.tcl``), the coherent requester took 3,911 hold buffers and the always-on block 1,053,
+and both passed. Before the datapath block, the line store alone missed hold by 102.6 ps after two
+attempts, because its macro pins were driven straight from its ports.
 
 Gate-level run
 --------------
