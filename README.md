@@ -40,8 +40,9 @@ wrappers, the reset synchronizer and the assertion macros.
 FP_EN and SYNC_EN default to 1. Each can be set to 0, and then its opcodes are answered ERR_UNSUPPORTED.
 Lint, elaboration and the test list cover all four builds.
 
-Tresco-AMU is at release 1.0: every feature above, no failing test, no known data corruption or hang,
-and every check of the release passed. Its misses stand in the known issues with their figures.
+Tresco-AMU is at release 1.0 with its fixes: every feature above, no known data corruption or hang,
+and every check of the release passed on this tree. One test, `hit_run_beside_fill`, fails as a known
+issue, and the misses stand in the known issues with their figures.
 
 | target | required | measured | make target |
 |---|---|---|---|
