@@ -987,5 +987,7 @@ protocol or pipeline model under ``make model``.
        case apart by the node's WriteBack at the home node would still flag
        a node whose WriteBack waits in the mesh for a WB credit, or whose
        WbAck is still on its way.
-     - ``sys_shared_lines`` on the system test's evict build,
-       ``hn_err_shared_data``. ``make model`` (protocol model).
+     - ``hn_snoop_data_while_writeback_waits``, ``hn_random_wb_data``,
+       ``hn_err_snoop_data_near_writeback``, ``hn_err_shared_data``,
+       ``sys_shared_lines`` on the system test's evict build. ``make model``
+       (protocol model).
