@@ -112,16 +112,15 @@ its picks could meet a hit. The op in P2 is firm when any of these holds:
 
 - it has given way to 7 hits in a row (``HIT_YIELDS``), which bounds
   the wait of every table op behind a run of hits
-- it is a forced op, a side-chain op or the fill head of a line that a
-  snoop has closed
-- any snoop-first bit is set, so a yield never holds back the pick of a
-  snooped line
-- a snoop is in its lookup cycle, or the op is of the line of a snoop that
-  hit and is in its classify cycle, because the classify reads the slot of
-  P2 as the one that may issue
+- it is a side-chain op
+- it is on a snoop's path and has already given way to one hit in a row.
+  The ops on a snoop's path are the forced op, the fill head of a line that
+  a snoop has closed, an op of the line of a snoop in its classify cycle,
+  and any op while a snoop-first bit is set. One yield each keeps the snoop
+  bound (Hits beside fills and snoops).
 
-Other fill heads yield like any table op, and a fill waiting for its pick
-does not make the op in P2 firm (Hits beside fills and snoops).
+Other fill heads yield like any table op, and a snoop's lookup cycle and a
+fill waiting for its pick do not make the op in P2 firm.
 
 A hit that meets a firm op appends to its chain and answers in 9 cycles or
 more. A yield is not a drop and is not counted as one. The decision reads
@@ -140,14 +139,15 @@ are therefore picked in the cycle they were before the bits lagged, and the
 snoop bound is unchanged.
 
 Because the pick may see a line one cycle late, P2 checks the picked line's
-record again. It issues only when the chain is not empty and the line may
+record again. Under the snoop hold or a yield P2 keeps its op and issues
+nothing. Otherwise it issues only when the chain is not empty, the line may
 issue (held or failed and not closed, or closed with its forced op or fill
-head waiting), no FP add overlaps the op and the snoop hold is off.
-Otherwise it drops the op, which stays at the head of its chain. The fill
-head and the forced op pass a close, and the release waits for them.
+head waiting) and no FP add overlaps the op. Else it drops the op, which
+stays at the head of its chain. The fill head and the forced op pass a
+close, and the release waits for them.
 
-- A line picked in two consecutive cycles takes the entry after the P2 op
-  through a bypass, but only when that P2 op issues. After a drop the next
+- A line picked in the cycle its P2 op issues takes the entry after that op
+  through a bypass. After a drop the next
   P2 op is the line's head, which is the dropped op, so it is picked again
   first.
 - A line whose P2 op is its last entry, its fill head or its forced op is
@@ -267,7 +267,8 @@ Hits beside fills and snoops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A hit to a held line with nothing else outstanding answers in 6 cycles also
-while a fill or a snoop is under way on another line. Three rules give this:
+while a fill or a snoop is under way on another line, or on the line of the
+op in P2. These rules give this:
 
 - A fill head yields to hits like any other table op until a snoop closes
   its line, and only a snoop-first bit makes the pick urgent. A Grant
@@ -277,8 +278,20 @@ while a fill or a snoop is under way on another line. Three rules give this:
   the head register, so neither compare has a key mux. I1 waits in a snoop's
   lookup cycle only when its request is a line op to the snooped line. The
   evictor compares its candidate's tag with both keys.
-- In a snoop's classify cycle only an op of the snooped line is firm in P2,
-  found by comparing P2's slot with the classify slot, both from flops.
+- An op on a snoop's path gives way to one fast-path op and is then firm
+  until it leaves P2. The snoop hold neither counts as a yield nor ends the
+  run. A snoop's lookup cycle makes no op firm, because the classify counts
+  an op issued in the lookup cycle from the shadow of E1 to E5, which takes
+  the slot of the op that issued.
+- The classify forces the head of a held line with ops waiting when no op
+  of the line is in flight and none issues in the classify cycle. It judges
+  this from the op that does issue, P2's or I2's, not from P2's slot. An op
+  of the line that stays in P2 in the classify cycle, because it gave way
+  to a hit or the snoop hold stopped issue, is therefore forced. P2 keeps
+  it, as it is the head of its chain, and it issues as the forced op in the
+  next cycle without a hold, since it has used its yield or is now on the
+  snoop's path. The answer still takes P2's op as one that may issue, so
+  the snoop waits for it in the drain.
 
 A request to the snooped line waits a cycle in I1, so I2 never holds a
 request of the snooped line in the classify cycle, and I2's re-read sees the
@@ -331,17 +344,21 @@ The other rules still hold:
   their Grants. A run takes every request cycle, so no miss arrives during
   it, and a Grant that finds every buffer busy waits at the home. The
   cold-line stream has no hits and does not yield.
-- Snoop bound. A snooped line is still picked first, and its forced op, its
-  closed fill head, the lookup cycle and, for an op of its own line, the
-  classify cycle are firm. The classify sets no snoop-first bit for a line
-  whose op is in P2, so the fill head of a closed line must be firm by
-  itself, or the snoop hold could keep it in P2 past the classify and let it
-  yield afterwards. An op of another line that yields in the classify cycle
-  holds P1 for that cycle only, because the snoop-first bit set at its end
-  makes the op firm in the next cycle. A fill head that yielded before the
-  Snoop arrived leaves its line Filling with the head not issued, which is
-  the forced-op case of the 16-cycle figure under Budgets, so the bound
-  stays at 25 cycles.
+- Snoop bound. A snooped line is still picked first. Each op on a snoop's
+  path can give way to one hit, and each such yield can delay the answer by
+  one cycle. On the path of the 16-cycle figure under Budgets, the op in P2
+  when the snoop-first bit is set can hold the pick back one cycle, and the
+  forced op or closed fill head can give way once, so that case takes 18.
+  Each of the three other snoop trackers can cost one pick or read cycle and
+  one yield of its own forced op, 6 in all, and three answers ahead cost 6.
+  We therefore state 30 cycles, within the 32 of the architecture. An op of
+  the snooped line that stays in P2 in the lookup or classify cycle issues
+  one cycle after the classify, or two with the snoop hold between, where a
+  forced op picked after the classify issues two cycles after it at the
+  earliest, so it adds nothing. The classify sets no snoop-first bit for a line
+  whose op is in P2, so the fill head of a closed line is on the snoop's
+  path by itself. A fill head that yielded before the Snoop arrived leaves
+  its line Filling with the head not issued, which is the forced-op case.
 - Fills. The fill head still issues ahead of every other op of its line,
   passes a close and writes all 512 bits in E5. Only its issue cycle moves.
 - Drain. The drain stops request credits, so a run ends within 8 requests,
@@ -372,13 +389,13 @@ The design still misses 6 cycles in these cases:
   end (Tresco-AMU interface specification, Flow control), so a pipeline
   that issues one op per cycle cannot serve every hit of such a run in 6
   cycles and still issue the table op.
-- A hit that reaches I2 while the op in P2 is a forced op or a side-chain
-  op, while a snooped line waits for its pick, in a snoop's lookup cycle
-  with an op in P2, or in its classify cycle with an op of the snooped line
-  in P2. It joins its chain and answers in 9 cycles or more. With 4 FP adds
-  waiting on the snooped line, a hit on the port in the Snoop's cycle meets
-  that line's op in P2 in the classify cycle and answers in 9 cycles. The
-  other cases were not measured.
+- A hit that reaches I2 while the op in P2 is a side-chain op, or is on a
+  snoop's path and has already given way to a fast-path op. The op it gave
+  way to may be a hit or a barrier op in the cycle before, or in the cycle
+  before a snoop hold. The hit joins its chain and answers in 9 cycles or
+  more.
+- A hit that reaches I2 in a cycle of the snoop hold, which keeps E1 free
+  for a release read that has waited 2 cycles. It joins its chain too.
 
 A limit of 15 yields passed the whole 12-hit run in a trial and left one hit
 in 18 of a long run at up to 24 cycles. It also held table ops back under
@@ -394,7 +411,7 @@ We rejected these alternatives:
 - Issuing firm ops only in cycles with no hit in I2. Hits can arrive in every
   cycle, so such an op could wait without bound.
 - Moving the snoop lookup to a cycle in which I1 is free. That adds a cycle
-  to the 25-cycle bound, which has none to spare (16 + 3 + 6).
+  to the snoop bound and saves none of the yields.
 - Holding a hit in I2 until a firm op has issued. I1 stalls behind it, and
   every later hit of the run slips a cycle.
 
@@ -1483,16 +1500,19 @@ Budgets
        build, counted from the Yosys elaboration (``scripts/flop_count.py``).
        ``idle_power`` measured 1.030 %, the same with 96 waits parked.
    * - snoop answered within a stated bound
-     - We state 25 cycles. A lone dirty snoop that needs its forced op takes
-       16: lookup 1, classify and force 1, pick and issue 2, E1 to E5 5, the
-       read port refused up to 4, read 1, answer on the port 2. Each of the
-       three other snoop trackers can cost one pick or read cycle, 3 in all,
-       and up to three answers ahead of ours cost 2 cycles each, 6 in all.
+     - We state 30 cycles. A lone dirty snoop that needs its forced op takes
+       16 with no hit beside it: lookup 1, classify and force 1, pick and
+       issue 2, E1 to E5 5, the read port refused up to 4, read 1, answer on
+       the port 2. Hits can add 2, one yield of the op in P2 while the
+       snooped line waits for its pick and one of the forced op (Hits beside
+       fills and snoops), so 18. Each of the three other snoop trackers can
+       cost one pick or read cycle and one yield, 6 in all, and up to three
+       answers ahead of ours cost 2 cycles each, 6 in all.
        A SnpRespData is not picked while an older SnpResp is ready, so
        only answers ahead of ours delay it (Snoop answer order). A SnpResp
        is on SRSP at most 10 cycles after it is ready, against 13 for
        SnpRespData, so a clean line stays within the dirty line's figure,
-       at 22. Victim reads and GrantAcks add nothing to either figure,
+       at 27. Victim reads and GrantAcks add nothing to either figure,
        because a snoop read goes ahead of every victim read and a GrantAck
        only takes a cycle in which no answer can go. The fill head and the
        forced op are picked from their Grant and classify events, so the

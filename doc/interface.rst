@@ -929,7 +929,7 @@ as our WriteBack or Evict of L arriving after it sent the Snoop and before it
 grants L to us again. That snoop is answered at once, and the waiting
 requests fetch L again after the WbAck.
 
-The snoop bound is 25 cycles, from the cycle a Snoop is valid on SNP to the
+The snoop bound is 30 cycles, from the cycle a Snoop is valid on SNP to the
 cycle its answer is valid on SRSP, while SRSP holds credits. Each cycle in
 that span in which we hold no SRSP credit adds one cycle to the bound.
 
@@ -1188,7 +1188,7 @@ fabric sends whenever it holds a request credit.
        parked on 32 keys of both kinds.
      - ``idle_power``
    * - snoop bound
-     - Snoop to response within the 25 cycles stated under Snoops, for every
+     - Snoop to response within the 30 cycles stated under Snoops, for every
        snoop case.
      - ``snoop_bound``
 
@@ -1233,9 +1233,9 @@ forced it listed in the protocol model notes:
 - Lines with a snoop waiting issue first, then lines with a fill waiting,
   each group by lowest slot, and then every other ready line in round robin.
   A stream of fills therefore cannot hold back a release.
-  The models' own estimate of the worst case was 28 cycles. The 25 cycles
+  The models' own estimate of the worst case was 28 cycles. The 30 cycles
   stated above are derived from the design as built, with at most four snoops
-  in progress.
+  in progress and hits taking E1 beside them.
 - The home accepts a WriteBack or Evict that overtakes our GrantAck, may Retry
   any ReadUnique, and treats a ReadUnique from the current owner as an error.
 - Every GNT credit stands for a GrantAck queue entry as well as a fill

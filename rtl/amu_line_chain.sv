@@ -29,7 +29,6 @@ module amu_line_chain
     output logic       [ LINES-1:0] nonempty_d_o,
     // LINE STATE
     input  logic                    hold_i,                     // no issue this cycle
-    input  logic                    snoop_i,                    // snoop lookup
     input  logic                    classify_i,                 // classify of a snoop that hit
     input  slot_t                   classify_slot_i,
     input  logic       [ LINES-1:0] open_q_i,                   // state lets the line issue
@@ -52,6 +51,7 @@ module amu_line_chain
     output logic                    line_issue_o,
     output slot_t                   line_issue_slot_o,
     output logic                    line_issue_maybe_o,         // a line op may issue now
+    output slot_t                   issue_slot_o,               // slot of the line op that issues
     output logic       [STAGES-1:0] stage_valid_o,
     output slot_t                   stage_slot_o      [STAGES]
 );
@@ -160,6 +160,7 @@ module amu_line_chain
   logic       i2_fast;
   logic       i2_fast_want;
   logic       p2_firm;
+  logic       p2_snoop_path;
   logic       p2_yield;
   logic       line_issue;
   slot_t      issue_slot;
@@ -235,10 +236,11 @@ module amu_line_chain
   // A fast-path op takes E1 from the op in P2 unless that op is firm. P2
   // then keeps its op and P1 makes no pick, as under the snoop hold, so the
   // op tries again next cycle and waits at most HIT_YIELDS cycles in a row.
-  // The snoop classify reads the slot of P2 as the one that may issue, so
-  // an op of the classified line does not yield. None yields in a lookup
-  // cycle either, where an op in P2 must issue as it did before. The fill
-  // head of an open line yields like any table op.
+  // An op on a snoop's path yields only once in a row, because each of its
+  // yields delays that snoop's answer. Those are the forced op, the fill
+  // head of a closed line, an op of the line being classified and any op
+  // while a snooped line waits for the pick. The snoop hold neither counts
+  // as a yield nor ends the run.
   logic [YIELD_W-1:0] p2_yields_q;
   logic               p2_classified;
   logic               p2_closed_fill;
@@ -253,8 +255,9 @@ module amu_line_chain
 
   assign p2_classified = classify_i && p2_slot_full == classify_slot_i;
   assign p2_closed_fill = |(p2_oh_q & fill_pending_q_i & closed_q_i);
-  assign p2_firm = p2_err || p2_closed_fill || (|(p2_oh_q & forced_q_i)) || pick_urgent || snoop_i
-      || p2_classified || p2_yields_q == YIELD_W'(HIT_YIELDS);
+  assign p2_snoop_path = p2_closed_fill || (|(p2_oh_q & forced_q_i)) || pick_urgent || p2_classified;
+  assign p2_firm = p2_err || (p2_snoop_path && p2_yields_q != '0)
+      || p2_yields_q == YIELD_W'(HIT_YIELDS);
   assign i2_fast = i2_fast_want && !(p2_valid && p2_firm);
   assign p2_yield = i2_fast && p2_valid;
   assign pick_hold = hold_i || p2_yield;
@@ -285,11 +288,13 @@ module amu_line_chain
   assign line_issue_o = line_issue;
 
   // The slot of a line issue is chosen by the registered P2 valid, so the
-  // snoop compare does not wait for the P2 decision. The shadow takes the
-  // slot of the op that issued, which differs in a yield.
+  // snoop compare does not wait for the P2 decision. The shadow and the
+  // classify's force take the slot of the op that issued, which differs in
+  // a yield.
   assign line_issue_slot_o = p2_valid ? p2_slot_full : i2_slot_i;
   assign line_issue_maybe_o = p2_valid ? !p2_err : (i2_valid_i && !i2_side_i);
   assign issue_slot = p2_yield ? i2_slot_i : line_issue_slot_o;
+  assign issue_slot_o = issue_slot;
   assign pop_oh_o = p2_line ? p2_oh_q : '0;
 
   // P2 HEAD REGISTER
@@ -605,9 +610,7 @@ module amu_line_chain
               line_issue && !p2_yield |-> line_issue_maybe_o && line_issue_slot_o == issue_o.slot)
   `AMU_ASSERT(IssueSlotTrue, line_issue |-> issue_slot == issue_o.slot)
   `AMU_ASSERT(YieldLimit, p2_yield |-> p2_yields_q < YIELD_W'(HIT_YIELDS))
-  `AMU_ASSERT(
-      FirmNotYielded,
-      p2_yield |-> !p2_err && !p2_closed_fill && !(|(p2_oh_q & forced_q_i)) && !pick_urgent && !snoop_i && !p2_classified)
+  `AMU_ASSERT(FirmNotYielded, p2_yield |-> !p2_err && !(p2_snoop_path && p2_yields_q != '0))
   `AMU_ASSERT(YieldKeepsP2, p2_yield |=> p2_valid && p2_oh_q == $past(p2_oh_q)
                             && p2_head_q == $past(p2_head_q))
   `AMU_ASSERT(FastOnlyWithEmptyChain,
@@ -619,6 +622,9 @@ module amu_line_chain
 
   `AMU_COVER(AppendMeetsLastPop, |(pop_oh_o & add_oh_i & single_q))
   `AMU_COVER(HitTakesE1, p2_yield && !i2_side_i)
+  `AMU_COVER(SnoopPathYields, p2_yield && p2_snoop_path)
+  `AMU_COVER(ClassifiedOpYields, p2_yield && p2_classified)
+  `AMU_COVER(ForcedOpYields, p2_yield && (|(p2_oh_q & forced_q_i)))
   `AMU_COVER(SameLinePickedTwice, p2_line && pick_oh[p2_slot])
   `AMU_COVER(DroppedLinePickedAgain, p2_drop && pick_oh[p2_slot])
   `AMU_COVER(ClosedPickDropped, p2_drop && closed_q_i[p2_slot] && !p2_hazard)

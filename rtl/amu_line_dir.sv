@@ -127,6 +127,7 @@ module amu_line_dir
   logic line_issue;
   slot_t line_issue_slot;
   logic line_issue_maybe;  // a line op in P2 or I2 may issue
+  slot_t line_issued_slot;
   logic [STAGES-1:0] stage_valid;
   slot_t stage_slot[STAGES];
   logic hold;  // no issue this cycle, so E1 is free for a snoop read next cycle
@@ -333,7 +334,6 @@ module amu_line_dir
       .nonempty_q_o      (nonempty_q),
       .nonempty_d_o      (nonempty_d),
       .hold_i            (hold),
-      .snoop_i           (snp_lookup_i.valid),
       .classify_i        (snp_pin_valid),
       .classify_slot_i   (snp_pin_slot),
       .open_q_i          (open_q),
@@ -354,6 +354,7 @@ module amu_line_dir
       .line_issue_o      (line_issue),
       .line_issue_slot_o (line_issue_slot),
       .line_issue_maybe_o(line_issue_maybe),
+      .issue_slot_o      (line_issued_slot),
       .stage_valid_o     (stage_valid),
       .stage_slot_o      (stage_slot)
   );
@@ -385,6 +386,7 @@ module amu_line_dir
       .stage_valid_i   (stage_valid),
       .stage_slot_i    (stage_slot),
       .issue_valid_i   (line_issue),
+      .issued_slot_i   (line_issued_slot),
       .issue_maybe_i   (line_issue_maybe),
       .issue_slot_i    (line_issue_slot),
       .line_evt_i      (line_evt_i),

@@ -23,6 +23,7 @@ module amu_snoop
     input logic [STAGES-1:0] stage_valid_i,  // line ops in E1 to E5
     input slot_t stage_slot_i[STAGES],
     input logic issue_valid_i,  // line op issued this cycle
+    input slot_t issued_slot_i,
     input logic issue_maybe_i,  // line op in P2 or I2, which may issue this cycle
     input slot_t issue_slot_i,
     input amu_line_evt_t line_evt_i,
@@ -158,7 +159,7 @@ module amu_snoop
   assign cls_state = state_i[slot_idx_t'(cls_slot)];
   assign cls_held = cls_state inside {LINE_UNIQUE_CLEAN, LINE_UNIQUE_DIRTY};
   assign cls_closable = hit_q[cls_idx] && (cls_held || cls_state == LINE_FILLING);
-  assign cls_busy = in_flight(cls_slot, 1'b1) || (issue_valid_i && issue_slot_i == cls_slot);
+  assign cls_busy = in_flight(cls_slot, 1'b1) || (issue_valid_i && issued_slot_i == cls_slot);
   assign cls_force = cls_closable && cls_held && !cls_busy && nonempty_i[slot_idx_t'(cls_slot)];
   assign cls_fill_done = evt_on(cls_slot) && line_evt_i.fill;
   // The answer decision takes an op that may issue now as issued, so it does
@@ -553,7 +554,8 @@ module amu_snoop
   `AMU_COVER(SnoopForced, force_valid_o)
   `AMU_COVER(
       SnoopDrainsForDroppedIssue,
-      cls_valid && cls_closable && cls_maybe && !cls_force_early && !(issue_valid_i && issue_slot_i == cls_slot))
+      cls_valid && cls_closable && cls_maybe && !cls_force_early && !(issue_valid_i && issued_slot_i == cls_slot))
+  `AMU_COVER(SnoopForcesYieldedOp, cls_valid && cls_force && cls_maybe)
   `AMU_COVER(SnoopFillingClosed, close_valid_o && cls_state == LINE_FILLING)
   `AMU_COVER(SnoopReleaseRefetch, release_valid_o && chain_i[slot_idx_t'(release_slot_o)])
   `AMU_COVER(SnoopHold, hold_o)
