@@ -213,6 +213,7 @@ class amu_home_model;
   int unsigned evict_count;
   int unsigned ru_cycle[line_addr_t];
   int unsigned grant_cycle[line_addr_t];
+  int unsigned ack_cycle[line_addr_t];
   int unsigned error_cycle[line_addr_t];
   amu_wb_log_t wb_log[line_addr_t][$];
   int unsigned max_fetch_outstanding;
@@ -936,6 +937,7 @@ class amu_home_model;
                     cycle);
         ack_wait.delete(found);
         ack_count++;
+        ack_cycle[line] = cycle;
         if (snoop_on_ack.exists(line)) begin
           snoop_at(line, cycle + 1 + snoop_on_ack[line], SNP_HELD);
           snoop_on_ack.delete(line);

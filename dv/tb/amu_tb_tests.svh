@@ -466,6 +466,9 @@ class amu_tb_tests;
       "hit_beside_fill": test_hit_beside_fill();
       "hit_run_beside_fill": test_hit_run_beside_fill();
       "hit_beside_snoop": test_hit_beside_snoop();
+      "hit_beside_snoop_table": test_hit_beside_snoop_table();
+      "hit_beside_snooped_table": test_hit_beside_snooped_table();
+      "hit_pair_beside_snoop": test_hit_pair_beside_snoop();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask

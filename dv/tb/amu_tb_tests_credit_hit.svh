@@ -630,3 +630,263 @@
       tb_fail($sformatf("%0d hits beside a snoop answered after more than %0d cycles, worst %0d",
                         total.late, HIT_TARGET, total.worst));
   endtask
+
+  // HIT LATENCY BESIDE A SNOOP AND TABLE OPS
+  // Eight hit lines and the line the home snoops are held, each by an
+  // answered ADD. Twelve ops to one line issue from the request table while
+  // the Snoop is placed, and a hit, or two on consecutive cycles to two hit
+  // lines, is sent at an offset from the Snoop. Every Grant comes 20 cycles
+  // after its ReadUnique, and the unit holds 127 response credits.
+  //
+  // With FP built the table ops are FP32 FADDs to one lane, sent one per
+  // cycle from t0 and issued one per 3 cycles, and the Snoop goes out in
+  // one of the cycles t0+15 to t0+26. Without FP they are ADDs chained on a
+  // line being fetched, which issue after its Grant. Their Snoop is placed in
+  // every cycle from the first one the home may send it in to the last issue
+  // of the chain, as timed on a chain alone.
+  localparam int unsigned TABLE_OPS = 12;
+  localparam int unsigned SNOOP_SLOTS = 12;
+  localparam int unsigned TABLE_GRANT_LATENCY = 20;
+  localparam int unsigned FADD_SNOOP_FIRST = 15;  // first Snoop cycle, from the first FADD
+  localparam int unsigned FADD_LANE_BYTE = 4;
+  localparam int unsigned RSP_CREDITS_HELD = 127;
+  localparam int FIRST_HIT_OFFSET = -3;
+  localparam int LAST_HIT_OFFSET = 8;
+
+  typedef struct {
+    int unsigned head;  // fill head issue
+    int unsigned last;  // last op issue
+    int unsigned ack;   // GrantAck
+  } amu_chain_timing_t;  // cycles from the Grant
+
+  task automatic hold_by_add(line_addr_t base, int unsigned n);
+    for (int i = 0; i < n; i++) send(mk(OP_ADD, SIZE_8B, addr_of(base + i, 0), 64'(i + 1)));
+    wait_quiet();
+    for (int i = 0; i < n; i++) wait_held(base + i);
+  endtask
+
+  task automatic wait_rsp_credits_held(string where, int unsigned timeout = 200);
+    int unsigned limit = env.cycle + timeout;
+    while (env.sink.dut_credits != int'(RSP_CREDITS_HELD)) begin
+      @(env.tick);
+      if (env.cycle > limit)
+        tb_fail($sformatf("%s: the unit holds %0d response credits, expected %0d", where,
+                          env.sink.dut_credits, RSP_CREDITS_HELD));
+    end
+  endtask
+
+  task automatic wait_grant_ack(line_addr_t line, int unsigned since, output int unsigned grant,
+                                output int unsigned ack);
+    int unsigned limit = env.cycle + 2000;
+    while (!env.home.ack_cycle.exists(line) || env.home.ack_cycle[line] < since ||
+           env.home.grant_cycle[line] < since) begin
+      @(env.tick);
+      if (env.cycle > limit)
+        tb_fail($sformatf("no Grant and GrantAck for line 0x%011h after cycle %0d", line, since));
+    end
+    grant = env.home.grant_cycle[line];
+    ack = env.home.ack_cycle[line];
+  endtask
+
+  function amu_op table_op(line_addr_t line, bit fp, int unsigned i);
+    if (fp) return fadd_at(addr_of(line, FADD_LANE_BYTE), 1'b0);
+    return mk(OP_ADD, SIZE_8B, addr_of(line, 8 * (i % WORDS_PER_LINE)), 64'(i + 1));
+  endfunction
+
+  function string issue_list(amu_op ops[$], int unsigned from);
+    string s = "";
+    foreach (ops[i]) s = {s, " ", plus(int'(issue_cycle(ops[i])) - int'(from))};
+    return s;
+  endfunction
+
+  // A chain of ADDs on a line being fetched, alone, to place the Snoops.
+  task automatic calibrate_chain(output amu_chain_timing_t timing);
+    line_addr_t line = fresh_line();
+    amu_op ops[$];
+    int unsigned t0 = env.cycle + 2;
+    int unsigned grant;
+    int unsigned ack;
+    for (int unsigned i = 0; i < TABLE_OPS; i++) begin
+      ops.push_back(table_op(line, 1'b0, i));
+      send(ops[i], t0 + i);
+    end
+    wait_grant_ack(line, t0, grant, ack);
+    wait_quiet();
+    timing.head = issue_cycle(ops[0]) - grant;
+    timing.last = issue_cycle(ops[TABLE_OPS-1]) - grant;
+    timing.ack = ack - grant;
+    $display("INFO chain of %0d ADDs on a fetched line: GrantAck at Grant+%0d, issues from the Grant:%s",
+             TABLE_OPS, timing.ack, issue_list(ops, grant));
+    give_back(line);
+  endtask
+
+  task automatic hit_snoop_table(string test, bit own_line, int unsigned hits_per_run);
+    int shift = int'(knob("SHIFT", 0));
+    bit [31:0] feature;
+    bit err;
+    bit fp;
+    line_addr_t hit_lines;
+    line_addr_t fadd_line;
+    amu_chain_timing_t chain = '{default: 0};
+    amu_hit_tally_t total = '{default: 0};
+    int unsigned worst_at[int][int];  // by hit and offset
+    int unsigned late_at[int][int];
+    string late_list[$];
+    string origin;
+    int unsigned first_lead;
+    int unsigned slots;
+    string hit_text = (hits_per_run > 1) ? "hits" : "hit";
+    int unsigned since;
+    int unsigned turn = 0;
+    start();
+    need_snoop_credits();
+    env.sink.resize(RSP_CREDITS_HELD);
+    cfg.grant_latency_min = TABLE_GRANT_LATENCY;
+    cfg.grant_latency_max = TABLE_GRANT_LATENCY;
+    apb_read(REG_FEATURE, feature, err);
+    if (err || feature[0] != cfg.fp_en)
+      tb_fail($sformatf("FEATURE reads 0x%08h (PSLVERR %0d) on a build with FP_EN %0d", feature, err,
+                        cfg.fp_en));
+    fp = feature[0];
+
+    hit_lines = fresh_block(8);
+    hold_by_add(hit_lines, 8);
+    if (fp && !own_line) begin
+      fadd_line = fresh_line();
+      hold_by_add(fadd_line, 1);
+    end
+    if (!fp) calibrate_chain(chain);
+    if (fp) begin
+      origin = "first FADD";
+      first_lead = FADD_SNOOP_FIRST;
+      slots = SNOOP_SLOTS;
+    end else begin
+      origin = "Grant";
+      first_lead = own_line ? chain.ack + 1 : chain.head;
+      if (chain.last < first_lead)
+        tb_fail($sformatf("the chain's last op issued at Grant+%0d, before the first Snoop cycle Grant+%0d",
+                          chain.last, first_lead));
+      slots = chain.last + 1 - first_lead;
+    end
+    since = env.cycle;
+
+    for (int unsigned slot = 0; slot < slots; slot++) begin
+      int unsigned lead = first_lead + slot;
+      for (int offset = FIRST_HIT_OFFSET; offset <= LAST_HIT_OFFSET; offset++) begin
+        string where = $sformatf("Snoop at %s+%0d, %s at Snoop%s", origin, lead, hit_text,
+                                 plus(offset + shift));
+        line_addr_t victim = fresh_line();
+        line_addr_t table_line;
+        amu_op ops[$];
+        amu_op hits[$];
+        int unsigned t0;
+        int unsigned s;
+        int unsigned ru = 0;
+        int unsigned grant = 0;
+        int unsigned ack = 0;
+
+        // line states
+        if (fp || !own_line) hold_by_add(victim, 1);
+        table_line = own_line ? victim : fp ? fadd_line : fresh_line();
+        need_snoop_credits();
+        wait_rsp_credits_held(where);
+
+        // table ops, Snoop and hits
+        t0 = env.cycle + 2;
+        start_watch();
+        for (int unsigned i = 0; i < TABLE_OPS; i++) begin
+          ops.push_back(table_op(table_line, fp, i));
+          send_watched(ops[i], t0 + i);
+        end
+        if (fp) s = t0 + lead;
+        else begin
+          wait_ru(table_line, ru);
+          s = ru + TABLE_GRANT_LATENCY + lead;
+        end
+        env.home.snoop_at(victim, s, SNP_HELD);
+        for (int unsigned k = 0; k < hits_per_run; k++) begin
+          hits.push_back(hit_op(hit_lines + (turn + k) % 8, turn + k));
+          send_watched(hits[k], s + offset + shift + k);
+        end
+        turn += hits_per_run;
+        if (!fp) wait_grant_ack(table_line, t0, grant, ack);
+        wait_quiet();
+        wait_answer(victim, s);
+        stop_watch();
+
+        // planned cycles
+        foreach (ops[i])
+        if (ops[i].arrival != t0 + i)
+          tb_fail($sformatf("%s: table op %0d sent in cycle %0d, planned %0d", where, i,
+                            ops[i].arrival, t0 + i));
+        if (env.home.snp_sent_cycle[victim] != s)
+          tb_fail($sformatf("%s: Snoop in cycle %0d, planned %0d", where,
+                            env.home.snp_sent_cycle[victim], s));
+        foreach (hits[k])
+        if (hits[k].arrival != s + offset + shift + k)
+          tb_fail($sformatf("%s: hit %0d sent in cycle %0d, planned %0d", where, k, hits[k].arrival,
+                            s + offset + shift + k));
+        if (!fp && (grant != ru + TABLE_GRANT_LATENCY || ack != grant + chain.ack))
+          tb_fail($sformatf("%s: Grant in cycle %0d and GrantAck in cycle %0d, planned %0d and %0d",
+                            where, grant, ack, ru + TABLE_GRANT_LATENCY,
+                            ru + TABLE_GRANT_LATENCY + chain.ack));
+        if (offset == FIRST_HIT_OFFSET)
+          $display("INFO %s: table ops issued at cycles from the Snoop:%s", where, issue_list(ops, s));
+
+        // latency
+        foreach (hits[k]) begin
+          int unsigned late_before = total.late;
+          string hit_where = (hits_per_run > 1) ? $sformatf("%s, hit %0d", where, k) : where;
+          int unsigned latency = hits[k].rsp_cycle - hits[k].arrival;
+          int key = offset + shift + int'(k);
+          tally_hit(total, hits[k], hit_where);
+          if (!worst_at[k].exists(key)) begin
+            worst_at[k][key] = 0;
+            late_at[k][key] = 0;
+          end
+          if (latency > worst_at[k][key]) worst_at[k][key] = latency;
+          if (total.late != late_before) begin
+            late_at[k][key]++;
+            late_list.push_back($sformatf("%s: %0d cycles", hit_where, latency));
+          end
+        end
+
+        // The chain line, and a victim fetched again by its waiting ops,
+        // go back so every run starts alike.
+        if (!own_line && !fp) give_back(table_line);
+        if (env.home.state_of(victim) == HL_HELD) give_back(victim);
+      end
+    end
+
+    check_still_held(hit_lines, 8, since, test);
+    if (fp && !own_line) check_still_held(fadd_line, 1, since, test);
+    for (int unsigned k = 0; k < hits_per_run; k++)
+    for (int offset = FIRST_HIT_OFFSET; offset <= LAST_HIT_OFFSET; offset++) begin
+      int key = offset + shift + int'(k);
+      $display("INFO %s: hit %0d at Snoop%s, worst %0d cycles, %0d of %0d late", test, k, plus(key),
+               worst_at[k][key], late_at[k][key], slots);
+    end
+    foreach (late_list[i]) $display("INFO late hit: %s", late_list[i]);
+    snoop_summary();
+    case_summary(test, total);
+    finish();
+    if (total.held == 0) tb_fail("no hit met the target's conditions");
+    if (total.late != 0)
+      tb_fail($sformatf("%0d hits beside a snoop and table ops answered after more than %0d cycles, worst %0d",
+                        total.late, HIT_TARGET, total.worst));
+  endtask
+
+  // Case of a Snoop of one held line while another line's ops issue.
+  task automatic test_hit_beside_snoop_table();
+    hit_snoop_table("hit_beside_snoop_table", 1'b0, 1);
+  endtask
+
+  // The Snoop names the line whose ops issue, so it carries its oldest
+  // waiting op and releases the line.
+  task automatic test_hit_beside_snooped_table();
+    hit_snoop_table("hit_beside_snooped_table", 1'b1, 1);
+  endtask
+
+  task automatic test_hit_pair_beside_snoop();
+    hit_snoop_table("hit_pair_beside_snoop", 1'b1, 2);
+  endtask
