@@ -13,8 +13,9 @@ DR36 to DR40 were found in the closure work for the release. DR41 was found
 by a test, and HY1 to HY3 in the review of its fix before the RTL. DR42 to
 DR44 were found by synthesis with a margin kept for layout, and RA1, RB1 and
 RB2 in the review of the credit return and of the DR38 fix before their
-RTL. DR45 to DR47 were found after the release, and HF1 to HF3 in the review
-of the DR46 fix before its RTL. D1 to D5 are places where the design departs
+RTL. DR45 to DR48 were found after the release, HF1 to HF3 in the review
+of the DR46 fix before its RTL, and RV1 to RV7 in the review of the DR48
+fix before its RTL. D1 to D6 are places where the design departs
 from the architecture those cases were found against.
 
 Tests are top-level tests unless marked (unit). A test marked not written yet
@@ -632,6 +633,15 @@ modelled.
      - A fast-path request takes E1 from a P2 op that is not firm, and P2
        keeps that op for the next cycle, as DR41 gives.
      - As for DR41.
+   * - D6
+     - The architecture lets the forced op of a snooped line issue first, at
+       top priority, so a hit that meets it in P2 cannot answer within its
+       6 cycles (DR48).
+     - high
+     - The forced op, and every other op on a snoop's path, gives way to one
+       fast-path op. The stated snoop bound rises from 25 to 30 cycles,
+       within the architecture's 32.
+     - As for DR48.
    * - DR42
      - Found by ``make synth`` at full size. The request credit return
        followed the ingress pop in the same cycle, and the pop follows the
@@ -753,9 +763,9 @@ modelled.
      - medium
      - In the classify cycle only an op of the snooped line is firm,
        found by comparing P2's slot with the classify slot.
-     - ``hit_beside_snoop`` (6 cycles at every offset). A hit in the
-       Snoop's cycle that meets an op of the snooped line in P2 still takes
-       9 (known issue).
+     - ``hit_beside_snoop`` (6 cycles at every offset). The op of the
+       snooped line was still firm in the classify cycle, which DR48
+       changes.
    * - HF2
      - Found in review of the DR46 fix before the RTL. The same-line compare
        of the snoop key with the ingress head fed ``dec_ready_o`` and cost
@@ -791,6 +801,88 @@ modelled.
        for them.
      - ``make pnr`` of the ingress, the sync engine, the coherent requester
        and the always-on block.
+   * - DR48
+     - Found after the release. A single hit whose I2 cycle was a snoop's
+       lookup cycle met the op in P2 firm, whatever lines the op and the
+       snoop were for, and joined its chain (9 cycles). So did a hit whose
+       I2 cycle was the classify cycle of the line of the op in P2, and one
+       that met the snooped line's forced op or the pick held for it.
+       Twelve FP adds issuing from the table on another line or on the
+       snooped line showed it.
+     - high
+     - The lookup cycle makes no op firm. The forced op, a closed fill
+       head, an op of the line being classified and any op while a
+       snoop-first bit is set give way to one fast-path op and are then
+       firm. The classify forces the line's op that stays in P2. The snoop
+       bound is 30 cycles.
+     - ``hit_beside_snoop_table``, ``hit_beside_snooped_table``.
+       ``hit_pair_beside_snoop`` measures two hits on consecutive cycles.
+       Pipeline model. Assertion ``FirmNotYielded``.
+   * - RV1
+     - Found in review of the DR48 fix before the RTL. The notes forced
+       only an op of the classified line that gave way to a hit. With the
+       snoop hold in the classify cycle the op stays in P2 without a yield,
+       is not forced, and is dropped for the close in the next cycle, so
+       the line is released with none of its waiting ops done.
+     - high
+     - The classify forces the head whenever no op of the line is in flight
+       and none issues in its cycle, judged from the op that issues, so an
+       op kept in P2 by a yield or by the hold is forced.
+     - Pipeline model, with the hold in the classify cycle reachable.
+       Assertion ``ForceOnlyWhenExpected``, cover point
+       ``SnoopForcesYieldedOp``.
+   * - RV2
+     - Found in review of the DR48 fix before the RTL. The notes said both
+       that P2 drops its op under the snoop hold and that it keeps it, and
+       not whether a hold ends a run of yields. Under the dropping reading
+       a forced op dropped by three holds answers 33 cycles after its
+       Snoop.
+     - medium
+     - The notes say that P2 keeps its op and its yield count under the
+       hold, as the design does.
+     - Assertion ``YieldKeepsP2``. Pipeline model.
+   * - RV3
+     - Found in review of the DR48 fix before the RTL. The formal depths of
+       the snoop proofs were sized for a 25-cycle deadline, so at 30 cycles
+       they would check no Snoop and still pass. One sentence of the
+       specification still gave 25 cycles.
+     - medium
+     - The depths are raised to check the same Snoop cycles, and the
+       specification gives 30 cycles throughout.
+     - ``make formal`` (``snoop_fill``, ``snoop_held``).
+   * - RV4
+     - Found in review of the DR48 fix before the RTL. The pipeline model
+       kept the old firm rule and folded the classify into the lookup, so
+       it could not show what a yield in the classify cycle breaks.
+     - medium
+     - The model has a classify cycle of its own, the one-yield rule and a
+       hold that keeps P2 and its count.
+     - ``make model``.
+   * - RV5
+     - Found in review of the DR48 fix before the RTL. The notes said an op
+       on a snoop's path is firm only after a hit in the cycle before. The
+       yield can also go to a barrier op or decode error, or come before a
+       snoop hold, and a lone hit after it then takes 9 cycles.
+     - low
+     - The notes list both among the remaining misses.
+     - ``hit_pair_beside_snoop`` for the pair of hits. The barrier op and
+       the hold cases are not tested.
+   * - RV6
+     - Found in review of the DR48 fix before the RTL. The notes gave the
+       head bypass for a line picked in two consecutive cycles. After a
+       yield the line is picked again when its held op issues, which is not
+       the next cycle, and that reading would issue the op twice.
+     - low
+     - The notes give the design's rule: a line picked in the cycle its P2
+       op issues takes the entry after that op.
+     - Assertion ``P2HeadIsLineHead``. ``hit_run_behind_table_op``.
+   * - RV7
+     - Found in review of the DR48 fix before the RTL. The specification's
+       hit target does not name the cases the design still misses.
+     - low
+     - None in the specification, whose target is the customer's. The
+       misses are in the known issues.
+     - None.
 
 Home node
 ---------
