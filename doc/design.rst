@@ -113,11 +113,10 @@ its picks could meet a hit. The op in P2 is firm when any of these holds:
 - it has given way to 7 hits in a row (``HIT_YIELDS``), which bounds
   the wait of every table op behind a run of hits
 - it is a side-chain op
-- it is on a snoop's path and has already given way to one hit in a row.
+- it is on a snoop's path and has already given way once while on it.
   The ops on a snoop's path are the forced op, the fill head of a line that
-  a snoop has closed, an op of the line of a snoop in its classify cycle,
-  and any op while a snoop-first bit is set. One yield each keeps the snoop
-  bound (Hits beside fills and snoops).
+  a snoop has closed, and any op while a snoop-first bit is set. One yield
+  each keeps the snoop bound (Hits beside fills and snoops).
 
 Other fill heads yield like any table op, and a snoop's lookup cycle and a
 fill waiting for its pick do not make the op in P2 firm.
@@ -278,20 +277,21 @@ op in P2. These rules give this:
   the head register, so neither compare has a key mux. I1 waits in a snoop's
   lookup cycle only when its request is a line op to the snooped line. The
   evictor compares its candidate's tag with both keys.
-- An op on a snoop's path gives way to one fast-path op and is then firm
-  until it leaves P2. The snoop hold neither counts as a yield nor ends the
-  run. A snoop's lookup cycle makes no op firm, because the classify counts
-  an op issued in the lookup cycle from the shadow of E1 to E5, which takes
-  the slot of the op that issued.
+- An op on a snoop's path gives way to one fast-path op while on it and is
+  then firm until it leaves P2. Yields it made before it joined the path do
+  not count. The snoop hold neither counts as a yield nor ends the run. A
+  snoop's lookup cycle makes no op firm, because the classify counts an op
+  issued in the lookup cycle from the shadow of E1 to E5, which takes the
+  slot of the op that issued.
 - The classify forces the head of a held line with ops waiting when no op
   of the line is in flight and none issues in the classify cycle. It judges
   this from the op that does issue, P2's or I2's, not from P2's slot. An op
   of the line that stays in P2 in the classify cycle, because it gave way
   to a hit or the snoop hold stopped issue, is therefore forced. P2 keeps
-  it, as it is the head of its chain, and it issues as the forced op in the
-  next cycle without a hold, since it has used its yield or is now on the
-  snoop's path. The answer still takes P2's op as one that may issue, so
-  the snoop waits for it in the drain.
+  it, as it is the head of its chain, and from the next cycle it is on the
+  snoop's path like any forced op. The classify cycle itself makes no op
+  firm. The answer still takes P2's op as one that may issue, so the snoop
+  waits for it in the drain.
 
 A request to the snooped line waits a cycle in I1, so I2 never holds a
 request of the snooped line in the classify cycle, and I2's re-read sees the
@@ -352,10 +352,11 @@ The other rules still hold:
   Each of the three other snoop trackers can cost one pick or read cycle and
   one yield of its own forced op, 6 in all, and three answers ahead cost 6.
   We therefore state 30 cycles, within the 32 of the architecture. An op of
-  the snooped line that stays in P2 in the lookup or classify cycle issues
-  one cycle after the classify, or two with the snoop hold between, where a
-  forced op picked after the classify issues two cycles after it at the
-  earliest, so it adds nothing. The classify sets no snoop-first bit for a line
+  the snooped line that stays in P2 through the classify cycle is forced
+  there and issues two cycles after the classify at the latest, or later
+  only by a snoop hold. A forced op picked after the classify issues two
+  cycles after it at the earliest, so this case stays within the forced
+  op's figure. The classify sets no snoop-first bit for a line
   whose op is in P2, so the fill head of a closed line is on the snoop's
   path by itself. A fill head that yielded before the Snoop arrived leaves
   its line Filling with the head not issued, which is the forced-op case.

@@ -810,11 +810,10 @@ modelled.
        Twelve FP adds issuing from the table on another line or on the
        snooped line showed it.
      - high
-     - The lookup cycle makes no op firm. The forced op, a closed fill
-       head, an op of the line being classified and any op while a
-       snoop-first bit is set give way to one fast-path op and are then
-       firm. The classify forces the line's op that stays in P2. The snoop
-       bound is 30 cycles.
+     - The lookup and classify cycles make no op firm. The classify forces
+       the line's op that stays in P2. The forced op, a closed fill head and
+       any op while a snoop-first bit is set give way to one fast-path op
+       and are then firm. The snoop bound is 30 cycles.
      - ``hit_beside_snoop_table``, ``hit_beside_snooped_table``.
        ``hit_pair_beside_snoop`` measures two hits on consecutive cycles.
        Pipeline model. Assertion ``FirmNotYielded``.

@@ -29,8 +29,6 @@ module amu_line_chain
     output logic       [ LINES-1:0] nonempty_d_o,
     // LINE STATE
     input  logic                    hold_i,                     // no issue this cycle
-    input  logic                    classify_i,                 // classify of a snoop that hit
-    input  slot_t                   classify_slot_i,
     input  logic       [ LINES-1:0] open_q_i,                   // state lets the line issue
     input  logic       [ LINES-1:0] closed_q_i,
     input  logic       [ LINES-1:0] forced_q_i,
@@ -236,13 +234,14 @@ module amu_line_chain
   // A fast-path op takes E1 from the op in P2 unless that op is firm. P2
   // then keeps its op and P1 makes no pick, as under the snoop hold, so the
   // op tries again next cycle and waits at most HIT_YIELDS cycles in a row.
-  // An op on a snoop's path yields only once in a row, because each of its
-  // yields delays that snoop's answer. Those are the forced op, the fill
-  // head of a closed line, an op of the line being classified and any op
-  // while a snooped line waits for the pick. The snoop hold neither counts
-  // as a yield nor ends the run.
+  // An op on a snoop's path yields only once, because each of its yields
+  // delays that snoop's answer. Those are the forced op, the fill head of a
+  // closed line and any op while a snooped line waits for the pick. An op
+  // of the line being classified is not among them: when it yields, the
+  // classify forces it, and it is then on the path. The snoop hold neither
+  // counts as a yield nor ends the run.
   logic [YIELD_W-1:0] p2_yields_q;
-  logic               p2_classified;
+  logic               p2_path_yielded_q;
   logic               p2_closed_fill;
 
   always_comb begin
@@ -253,10 +252,9 @@ module amu_line_chain
     end
   end
 
-  assign p2_classified = classify_i && p2_slot_full == classify_slot_i;
   assign p2_closed_fill = |(p2_oh_q & fill_pending_q_i & closed_q_i);
-  assign p2_snoop_path = p2_closed_fill || (|(p2_oh_q & forced_q_i)) || pick_urgent || p2_classified;
-  assign p2_firm = p2_err || (p2_snoop_path && p2_yields_q != '0)
+  assign p2_snoop_path = p2_closed_fill || (|(p2_oh_q & forced_q_i)) || pick_urgent;
+  assign p2_firm = p2_err || (p2_snoop_path && p2_path_yielded_q)
       || p2_yields_q == YIELD_W'(HIT_YIELDS);
   assign i2_fast = i2_fast_want && !(p2_valid && p2_firm);
   assign p2_yield = i2_fast && p2_valid;
@@ -264,11 +262,14 @@ module amu_line_chain
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p2_yields_q <= '0;
+      p2_yields_q       <= '0;
+      p2_path_yielded_q <= 1'b0;
     end else if (p2_yield) begin
-      p2_yields_q <= p2_yields_q + YIELD_W'(1);
+      p2_yields_q       <= p2_yields_q + YIELD_W'(1);
+      p2_path_yielded_q <= p2_path_yielded_q || p2_snoop_path;
     end else if (!hold_i) begin
-      p2_yields_q <= '0;
+      p2_yields_q       <= '0;
+      p2_path_yielded_q <= 1'b0;
     end
   end
 
@@ -610,7 +611,7 @@ module amu_line_chain
               line_issue && !p2_yield |-> line_issue_maybe_o && line_issue_slot_o == issue_o.slot)
   `AMU_ASSERT(IssueSlotTrue, line_issue |-> issue_slot == issue_o.slot)
   `AMU_ASSERT(YieldLimit, p2_yield |-> p2_yields_q < YIELD_W'(HIT_YIELDS))
-  `AMU_ASSERT(FirmNotYielded, p2_yield |-> !p2_err && !(p2_snoop_path && p2_yields_q != '0))
+  `AMU_ASSERT(FirmNotYielded, p2_yield |-> !p2_err && !(p2_snoop_path && p2_path_yielded_q))
   `AMU_ASSERT(YieldKeepsP2, p2_yield |=> p2_valid && p2_oh_q == $past(p2_oh_q)
                             && p2_head_q == $past(p2_head_q))
   `AMU_ASSERT(FastOnlyWithEmptyChain,
@@ -623,7 +624,6 @@ module amu_line_chain
   `AMU_COVER(AppendMeetsLastPop, |(pop_oh_o & add_oh_i & single_q))
   `AMU_COVER(HitTakesE1, p2_yield && !i2_side_i)
   `AMU_COVER(SnoopPathYields, p2_yield && p2_snoop_path)
-  `AMU_COVER(ClassifiedOpYields, p2_yield && p2_classified)
   `AMU_COVER(ForcedOpYields, p2_yield && (|(p2_oh_q & forced_q_i)))
   `AMU_COVER(SameLinePickedTwice, p2_line && pick_oh[p2_slot])
   `AMU_COVER(DroppedLinePickedAgain, p2_drop && pick_oh[p2_slot])

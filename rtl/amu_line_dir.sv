@@ -334,8 +334,6 @@ module amu_line_dir
       .nonempty_q_o      (nonempty_q),
       .nonempty_d_o      (nonempty_d),
       .hold_i            (hold),
-      .classify_i        (snp_pin_valid),
-      .classify_slot_i   (snp_pin_slot),
       .open_q_i          (open_q),
       .closed_q_i        (closed_q),
       .forced_q_i        (forced_q),
