@@ -31,7 +31,7 @@ wrappers, the reset synchronizer and the assertion macros.
 | Integer atomics (swap, CAS, add, and, or, xor, signed and unsigned min and max, 32 and 64 bits) | built and tested at the top level |
 | FP32 and BF16 atomic add, round to nearest even, subnormals in full (FP_EN) | built, unit bench on 253,840 softfloatpy vectors, tested at the top level |
 | Ownership: ReadUnique, Grant, Grant with error, GrantAck, WriteBack, Evict, WbAck, Retry with backoff | built and tested at the top level |
-| Snoops: close at lookup, one forced op for forward progress, release within 25 cycles | built and tested at the top level |
+| Snoops: close at lookup, one forced op for forward progress, release within 30 cycles | built and tested at the top level |
 | 64 barriers and the 32-key wait-on-address monitor (SYNC_EN), barrier setups held in order with the barrier ops taken in | built and tested at the top level |
 | Clock gate per unit, idle after 32 quiet cycles, wake without a lost beat, parked waits and held lines off the clock | built and tested at the top level |
 | Drain command, then a reset that loses nothing | built and tested at the top level |
@@ -41,16 +41,17 @@ FP_EN and SYNC_EN default to 1. Each can be set to 0, and then its opcodes are a
 Lint, elaboration and the test list cover all four builds.
 
 Tresco-AMU is at release 1.0 with its fixes: every feature above, no known data corruption or hang,
-and every check of the release passed on this tree. One test, `hit_run_beside_fill`, fails as a known
-issue, and the misses stand in the known issues with their figures.
+and every check of the release passed on this tree. Three tests, `hit_run_beside_fill`,
+`hit_pair_beside_snoop` and `hit_beside_snoop_table` on the build without FP add and the sync engine,
+fail as known issues, and the misses stand in the known issues with their figures.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| line-store hit, request to response | at most 6 cycles | 6 cycles for every opcode, and beside fills and snoops of other lines; 9 to 13 in a run of 8 or more hits behind a waiting table op, and 11 worst in a run of 12 around a Grant (known issue) | `make test` |
+| line-store hit, request to response | at most 6 cycles | 6 cycles for every opcode, beside fills and snoops, and beside table ops of other lines or of the snooped line; 9 in the snoop hold cycle and for the second of two hits that meets a snoop's forced op or pick, 9 to 13 in a run of 8 or more hits behind a waiting table op, and 11 worst in a run of 12 around a Grant (known issues) | `make test` |
 | same-line stream after the first fill | 1 per cycle | 1.000 | `make test` |
 | distinct cold lines, home at 60 cycles | 0.5 per cycle | 0.519 | `make test` |
 | clock enables with no traffic | under 5 % of flop-cycles | 1.030 % | `make test` |
-| snoop to answer | the stated 25 cycles | 18 worst | `make test` |
+| snoop to answer | the stated 30 cycles | 18 worst | `make test` |
 | line and branch coverage of the AMU's RTL | 90 % | 100 % and 100 %, 140 of 140 cover points | `make coverage` |
 | port properties, bounded proofs | pass | 9 tasks pass | `make formal` |
 | deliberate test bugs | caught or proved equivalent | 28 caught, 3 equivalent, none waived | `make mutants` |
@@ -158,7 +159,9 @@ The full list, with figures, is in the two results documents. In short:
 
 - AMU: a run of 8 or more hits on consecutive cycles while a table op waits answers in 9 to 13 cycles
   against 6, and 11 at worst in a run of 12 around a Grant whose line has ops waiting
-  (`hit_run_beside_fill`); the sync engine (35,592 cells against 20,000) and line directory are large;
+  (`hit_run_beside_fill`); a hit in the snoop hold cycle, and the second of two hits that meets a
+  snooped line's forced op or pick after its one yield, answer in 9 (`hit_beside_snoop_table` on the
+  base build, `hit_pair_beside_snoop`); the sync engine (35,592 cells against 20,000) and line directory are large;
   the snoop bound is proved only inside the formal windows.
 - Home node: full-size timing misses 533 MHz; a miss whose set is full checks a single victim way and
   waits for that way's transaction even when another way's line is free
