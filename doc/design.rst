@@ -328,6 +328,17 @@ a flop, which the 20 % input delay of the SDC leaves ample time for.
    * - a hit to a held line on the port from 3 cycles before a Snoop of
        another held line to 8 after, 8 lines held (``hit_beside_snoop``)
      - 6
+   * - a single hit from 3 cycles before a Snoop to 8 after, while 12 FP
+       adds issue from the table on another held line or on the snooped
+       line (``hit_beside_snoop_table``, ``hit_beside_snooped_table``)
+     - 6
+   * - the same while a chain of 12 ADDs issues on another line, the hit in
+       the snoop hold cycle (``hit_beside_snoop_table``, base build)
+     - 9
+   * - two hits on consecutive cycles from 3 cycles before a Snoop to 8
+       after, while 12 table ops issue on the snooped line
+       (``hit_pair_beside_snoop``)
+     - 9
 
 The second row was measured with a directed test of the same cases on the
 default build. The tests run on every build listed for them, with response
