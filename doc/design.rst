@@ -363,11 +363,13 @@ The other rules still hold:
   Each of the three other snoop trackers can cost one pick or read cycle and
   one yield of its own forced op, 6 in all, and three answers ahead cost 6.
   We therefore state 30 cycles, within the 32 of the architecture. An op of
-  the snooped line that stays in P2 through the classify cycle is forced
-  there and issues two cycles after the classify at the latest, or later
-  only by a snoop hold. A forced op picked after the classify issues two
-  cycles after it at the earliest, so this case stays within the forced
-  op's figure. The classify sets no snoop-first bit for a line
+  the snooped line that stays in P2 through the classify cycle, with nothing
+  of its line in flight, is forced there and issues two cycles after the
+  classify at the latest, or later only by a snoop hold. A forced op picked
+  after the classify issues two cycles after it at the earliest, so this
+  case stays within the forced op's figure. With an op of the line in
+  flight the op kept in P2 is not forced. It is dropped for the close in
+  the next cycle, and the op in flight is the one the line completes. The classify sets no snoop-first bit for a line
   whose op is in P2, so the fill head of a closed line is on the snoop's
   path by itself. A fill head that yielded before the Snoop arrived leaves
   its line Filling with the head not issued, which is the forced-op case.

@@ -15,8 +15,9 @@ DR44 were found by synthesis with a margin kept for layout, and RA1, RB1 and
 RB2 in the review of the credit return and of the DR38 fix before their
 RTL. DR45 to DR48 were found after the release, HF1 to HF3 in the review
 of the DR46 fix before its RTL, and RV1 to RV7 in the review of the DR48
-fix before its RTL. D1 to D6 are places where the design departs
-from the architecture those cases were found against.
+fix before its RTL. DR49 was found by a test of that fix, and RF1 to RF3
+in a review of the DR49 fix after its RTL. D1 to D6 are places where the
+design departs from the architecture those cases were found against.
 
 Tests are top-level tests unless marked (unit). A test marked not written yet
 does not exist, and its rule is already in the Tresco-AMU interface
@@ -810,13 +811,47 @@ modelled.
        Twelve FP adds issuing from the table on another line or on the
        snooped line showed it.
      - high
-     - The lookup and classify cycles make no op firm. The classify forces
-       the line's op that stays in P2. The forced op, a closed fill head and
-       any op while a snoop-first bit is set give way to one fast-path op
-       and are then firm. The snoop bound is 30 cycles.
+     - The lookup cycle makes no op firm. The forced op, a closed fill head,
+       an op of the line being classified and any op while a snoop-first
+       bit is set give way to one fast-path op and are then firm. The
+       classify forces the line's op that stays in P2. The snoop bound is
+       30 cycles. DR49 refines the rule.
      - ``hit_beside_snoop_table``, ``hit_beside_snooped_table``.
        ``hit_pair_beside_snoop`` measures two hits on consecutive cycles.
        Pipeline model. Assertion ``FirmNotYielded``.
+   * - DR49
+     - Found by ``hit_pair_beside_snoop`` on the first DR48 fix. A hit in a
+       snoop's lookup cycle took E1 from the op of the snooped line in P2,
+       and that yield counted against the one the op was allowed in the
+       classify cycle, so a second hit on the next cycle took 9 cycles.
+     - medium
+     - The classify cycle makes no op firm, and an op on a snoop's path
+       counts only the yields it made while on it. An op of the classified
+       line that gives way is forced and joins the path in the next cycle.
+     - ``hit_pair_beside_snoop`` (6 cycles on the default build). Assertion
+       ``FirmNotYielded``.
+   * - RF1
+     - Found in review of the DR49 fix, after its RTL. The formal snoop
+       proofs still had the depths of the 25-cycle bound, the same fault
+       as RV3.
+     - high
+     - As for RV3.
+     - ``make formal``.
+   * - RF2
+     - Found in review of the DR49 fix, after its RTL. The pipeline model
+       did not yet have the classify cycle, the force from the op that
+       issues or the yield counted on the path.
+     - medium
+     - The model follows the rules as for RV4.
+     - ``make model``.
+   * - RF3
+     - Found in review of the DR49 fix, after its RTL. The snoop bound
+       text said that an op of the snooped line kept in P2 through the
+       classify cycle is forced, which holds only with nothing of its line
+       in flight.
+     - low
+     - The text names the condition and the drop otherwise.
+     - ``snoop_races_hit``, ``snoop_forward_progress``.
    * - RV1
      - Found in review of the DR48 fix before the RTL. The notes forced
        only an op of the classified line that gave way to a hit. With the
