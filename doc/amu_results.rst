@@ -183,7 +183,7 @@ Every check of the release, on this tree:
      - 28 caught, 3 proved equivalent, none waived
    * - ``make synth``
      - no negative setup slack at full size, and 94 ps kept at every endpoint
-     - worst +139.6 ps
+     - worst +117.9 ps
    * - ``make pnr``
      - every unit routed with no DRC violation and no negative setup or hold slack at WC and BC
      - 7 of 7 blocks pass
@@ -199,10 +199,10 @@ Synthesis
 ---------
 
 ``make synth`` (ASAP7, default sizes, FP_EN and SYNC_EN 1, hierarchical synthesis, slow corner, before
-placement and with ideal clocks) gives 322,608 cells and 28 register-file macros. Flops are counted
+placement and with ideal clocks) gives 322,444 cells and 28 register-file macros. Flops are counted
 from the Yosys elaboration by ``scripts/flop_count.py``, with the RAM macros left out. We keep 94 ps (5 %
 of the period) of setup slack at every endpoint as the allowance for clock skew and wire delay, since
-the full-size design is not laid out here. Every endpoint keeps it, the worst at +139.6 ps.
+the full-size design is not laid out here. Every endpoint keeps it, the worst at +117.9 ps.
 
 .. list-table::
    :header-rows: 1
@@ -216,11 +216,11 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - worst path, start to end
    * - line directory, chains and snoop trackers
      - ``u_line_dir``
-     - 202,040
+     - 202,531
      - 4
-     - 19,526
-     - 288.6
-     - ``u_snoop`` tracker phase to a line state flop
+     - 19,527
+     - 308.7
+     - FP add hazard slot register to a round-robin position of the issue pick
    * - sync engine
      - ``g_sync``
      - 35,592
@@ -230,17 +230,17 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - ``u_exec`` monitor event register to a keyed-line flag
    * - request table and responses
      - ``u_req_table``
-     - 30,621
+     - 29,966
      - 5
      - 4,248
-     - 582.7
-     - ``u_line_dir`` snoop tracker phase to the E1 entry register
+     - 621.8
+     - ``u_line_dir`` I2 slot to the lane mask of an entry
    * - coherent requester
      - ``u_coh_req``
      - 28,797
      - 3
      - 8,701
-     - 209.2
+     - 187.6
      - ``u_line_dir`` snoop tracker phase to the GrantAck queue count
    * - execute pipeline and FP adder
      - ``u_exec``
@@ -254,14 +254,14 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - 8,491
      - 0
      - 1,403
-     - 728.7
+     - 720.1
      - ``u_line_dir`` I2 slot to an ingress FIFO entry
    * - ports (always on)
      - ``u_ports``
      - 2,454
      - 0
      - 316
-     - 139.6
+     - 117.9
      - ``u_line_dir`` snoop tracker phase to the SRSP credit counter
    * - line store
      - ``u_line_store``
@@ -289,7 +289,7 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - 48
      - 0
      - 48
-     - 1094.5
+     - 1095.5
      - ``u_req_table`` parked-wait count to a quiet counter
    * - APB port (always on)
      - ``u_apb_port``
@@ -307,9 +307,9 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - its own release flop
    * - total
      -
-     - 322,608
+     - 322,444
      - 28
-     - 39,029
+     - 39,030
      -
      -
 
@@ -598,7 +598,7 @@ build are listed there.
    * - sync engine area
      - 35,592 cells in ``make synth`` (35,654 alone, ``make synth-sync``), against a target of 20,000. The 64 barrier records stay in flops with two read and two write ports, because the op in E2 reads and writes its record in one cycle. The design notes say what moving them to a register file needs
    * - line directory area
-     - 202,040 cells in ``make synth``. The tag CAM alone is about 97,000, with its second search port for the snoop lookup, and the line records most of the rest, since a fully associative search of 256 lines keeps them in flops
+     - 202,531 cells in ``make synth``. The tag CAM alone is about 97,000, with its second search port for the snoop lookup, and the line records most of the rest, since a fully associative search of 256 lines keeps them in flops
    * - snoop bound of 30 cycles
      - derived in the design notes from the answers ahead of a snoop, and proved only for the snoop windows that fit the formal depths, where two snoops are never outstanding together. The tests saw 18 at most
    * - hit latency behind table ops

@@ -1137,7 +1137,7 @@ amu_ports, the tail count of amu_ingress, the drain bit of amu_regs and the
 request port inputs. ``pop_q`` is loaded straight from ``pop``. The head
 register and the tail moves still follow ``dec_ready_o`` in the same cycle,
 as they must for one request per cycle. In ``make synth`` the worst endpoint
-of amu_ports is an SRSP credit counter at +139.6 ps, and its head register
+of amu_ports is an SRSP credit counter at +117.9 ps, and its head register
 keeps at least that much, and the ingress tail more.
 
 The register is in amu_ports on ``clk_i``, not in amu_ingress, so it is

@@ -55,7 +55,7 @@ fail as known issues, and the misses stand in the known issues with their figure
 | line and branch coverage of the AMU's RTL | 90 % | 100 % and 100 %, 140 of 140 cover points | `make coverage` |
 | port properties, bounded proofs | pass | 9 tasks pass | `make formal` |
 | deliberate test bugs | caught or proved equivalent | 28 caught, 3 equivalent, none waived | `make mutants` |
-| clock, full size before placement | 533 MHz, 94 ps kept | worst +139.6 ps | `make synth` |
+| clock, full size before placement | 533 MHz, 94 ps kept | worst +117.9 ps | `make synth` |
 | layout, unit by unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | 7 of 7 blocks pass | `make pnr` |
 
 *Tresco-AMU results* gives every figure with its test, and the synthesis, layout, gate-level and
