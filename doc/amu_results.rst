@@ -349,7 +349,7 @@ The section Reductions of *Protocol models* gives the details, and what the pipe
 Layout
 ------
 
-Even at its least sizes the whole top level synthesizes to 58,375 cells (``make gls``, flat), past the
+Even at its least sizes the whole top level synthesizes to 58,736 cells (``make gls``, flat), past the
 40,000 that the flow lays out in one piece on these machines. The execute datapath, the 8-entry ingress
 FIFO, the request table's small arrays (kept in flops below 4,096 bits) and the 561-bit flit registers
 do not shrink with the sizes. ``make pnr`` therefore lays out each unit on its own, from the same ``syn/config.mk`` and
@@ -576,7 +576,7 @@ Icarus cannot read the RTL (it does not take ``inside``). Neither target runs in
    * - target
      - result
    * - ``make gls``
-     - pass on the netlist of the current RTL (58,375 cells): 33 requests in 377 cycles, every control output known from the first cycle after reset and low in reset
+     - pass on the netlist of the current RTL (58,736 cells): 33 requests in 377 cycles, every control output known from the first cycle after reset and low in reset
    * - ``make gls-rtl``
      - pass on the current RTL: the same 33 requests in 377 cycles, on random initial state (seed 1)
 
@@ -594,7 +594,7 @@ build are listed there.
    * - item
      - reason
    * - layout
-     - the whole top level is 58,375 cells at its least sizes (``make gls``), so ``make pnr`` lays it out unit by unit, and every unit passes. The glue of ``amu_top`` (clock gates, the drain register and the unit enables) is not laid out, and a unit's inputs are timed against the SDC's port delays and the inner-unit rule, not against its real neighbours. The line store alone missed hold after two attempts and is laid out only with the execute unit
+     - the whole top level is 58,736 cells at its least sizes (``make gls``), so ``make pnr`` lays it out unit by unit, and every unit passes. The glue of ``amu_top`` (clock gates, the drain register and the unit enables) is not laid out, and a unit's inputs are timed against the SDC's port delays and the inner-unit rule, not against its real neighbours. The line store alone missed hold after two attempts and is laid out only with the execute unit
    * - sync engine area
      - 35,592 cells in ``make synth`` (35,654 alone, ``make synth-sync``), against a target of 20,000. The 64 barrier records stay in flops with two read and two write ports, because the op in E2 reads and writes its record in one cycle. The design notes say what moving them to a register file needs
    * - line directory area

@@ -608,7 +608,7 @@ modelled.
      - ``cold_line_stream`` reports the drop count where no hits run.
    * - D4
      - The architecture lays out the whole top level at reduced sizes. At
-       the least legal sizes the top level still synthesizes to 58,375
+       the least legal sizes the top level still synthesizes to 58,736
        cells flat, over the 40,000 the flow takes in one piece, because the
        execute datapath, the ingress FIFO, the flit registers and the
        table's arrays do not scale with the size parameters.
