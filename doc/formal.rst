@@ -229,10 +229,16 @@ Property 4, snoop bound
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``snoop_answered_in_time``: the answer to a Snoop is valid on SRSP at most
-25 cycles after the Snoop was valid on SNP. The harness counts the cycles
+30 cycles after the Snoop was valid on SNP. The harness counts the cycles
 since the Snoop in which we held an SRSP credit, which is how the
 specification adds the cycles in which an SRSP beat waits for a credit. The
-bound is the specification's figure.
+bound is the specification's figure (``SNOOP_BOUND``).
+
+With credits held, a Snoop valid in cycle s fails the check in cycle s + 30
+if it is still unanswered, so a proof checks that Snoop only when cycle
+s + 30 lies within its depth. ``reach_snoop_deadline`` counts the cycles
+after a Snoop in the same way but goes on after the answer, and gives the
+first cycle in which a Snoop's bound falls due.
 
 Results
 -------
@@ -242,7 +248,7 @@ were checked, the reset cycle included, and nothing is claimed past it.
 The proof tasks run ``abc bmc3`` and the cover tasks ``smtbmc`` with yices,
 one solver process per task.
 
-.. list-table:: ``make formal JOBS=2`` on two cores
+.. list-table:: ``make formal JOBS=2``
    :header-rows: 1
    :widths: 18 9 8 9 14 14 14
 
@@ -257,65 +263,65 @@ one solver process per task.
      - bmc
      - 16
      - pass
-     - 23 s
-     - 23 s
-     - 21 s
+     - 17 s
+     - 19 s
+     - 22 s
    * - ``order``
      - bmc
      - 30
      - pass
-     - 1 min 53 s
-     - 1 min 39 s
-     - 1 min 27 s
+     - 1 min 40 s
+     - 1 min 28 s
+     - 1 min 33 s
    * - ``ownership``
      - bmc
      - 30
      - pass
-     - 1 min 2 s
-     - 1 min 36 s
-     - 1 min 9 s
+     - 1 min 5 s
+     - 1 min 5 s
+     - 1 min 12 s
    * - ``snoop_fill``
      - bmc
-     - 40
+     - 45
      - pass
-     - 1 min 27 s
-     - 2 min 42 s
-     - 1 min 53 s
+     - 4 min 7 s
+     - 4 min 8 s
+     - 4 min 6 s
    * - ``snoop_held``
      - bmc
-     - 46
+     - 51
      - pass
-     - 2 min 50 s
-     - 3 min 23 s
-     - 2 min 51 s
+     - 12 min 45 s
+     - 13 min 24 s
+     - 13 min 21 s
    * - ``reach_responses``
      - cover
      - 16
      - pass
-     - 33 s
-     - 33 s
+     - 28 s
      - 29 s
+     - 33 s
    * - ``reach_order``
      - cover
      - 30
      - pass
-     - 1 min 17 s
-     - 1 min 22 s
+     - 1 min 1 s
+     - 1 min 0 s
      - 1 min 13 s
    * - ``reach_ownership``
      - cover
      - 30
      - pass
-     - 1 min 38 s
-     - 1 min 35 s
-     - 1 min 28 s
+     - 1 min 42 s
+     - 1 min 32 s
+     - 1 min 34 s
    * - ``reach_snoop``
      - cover
-     - 26
+     - 45
      - pass
-     - 42 s
-     - 43 s
-     - 39 s
+     - 1 min 59 s
+     - 2 min 7 s
+     - 2 min 21 s
 
 .. list-table:: First cycle of each covered event
    :header-rows: 1
@@ -349,7 +355,7 @@ one solver process per task.
      - 23
      - a snoop releases a held line with SnpRespData
    * - ``reach_writeback``
-     - 26
+     - 27
      - a WriteBack of a held line, from the drain
    * - ``reach_snoop_after_grant``
      - 13
@@ -360,6 +366,9 @@ one solver process per task.
    * - ``reach_snoop_data``
      - 21
      - a snoop answered with SnpRespData
+   * - ``reach_snoop_deadline``
+     - 43
+     - the bound of the first Snoop, from cycle 13, falls due
 
 Why each depth covers its property:
 
@@ -372,32 +381,46 @@ Why each depth covers its property:
   adds allowed among the requests. A pair that straddles a give-back and
   refetch needs more cycles than that and is not reached.
 - ``ownership``: the first give-back with A's write is in cycle 23 and the
-  first WriteBack from the drain in cycle 26, and both are checked up to
+  first WriteBack from the drain in cycle 27, and both are checked up to
   cycle 29.
 - ``snoop_fill``: the first Snoop can come in cycle 13, with the line
-  Filling and requests queued behind the fill. A Snoop in cycle s is
-  checked when its deadline, cycle s + 25, lies within the depth, so depth
-  40 checks the Snoops of cycles 13 and 14. These arrive between the Grant
-  and the first op, with requests queued behind the fill.
+  Filling and requests queued behind the fill. The bound of a Snoop in cycle
+  s falls due in cycle s + 30, so depth 45 (cycles 0 to 44) checks the
+  Snoops of cycles 13 and 14. These arrive between the Grant and the first
+  op. ``reach_snoop`` runs at the same depth, and its
+  ``reach_snoop_deadline`` in cycle 43 confirms the count for cycle 13.
 - ``snoop_held``: with the 18-cycle start the line is held and its first
-  op done. Depth 46 checks the Snoops of cycles 18 to 20, with any requests sent
-  from cycle 18 on, so a held line that is idle or has new requests in the
-  pipeline or waiting when the Snoop arrives.
+  op done. Depth 51 checks the Snoops of cycles 18 to 20, whose bounds fall
+  due in cycles 48 to 50, with any requests sent from cycle 18 on. This
+  covers a held line that is idle or has new requests in the pipeline or
+  waiting when the Snoop arrives. No task of ``make formal`` runs the covers
+  in this environment. Run once by hand at depth 51, they gave
+  ``reach_snoop_deadline`` in cycle 48, so the first Snoop is in cycle 18 as
+  counted.
 
-The times are from two runs of ``nice taskset -c 6,7 make formal JOBS=2``,
-two tasks at a time on two cores, while a layout and a synthesis ran on the
-machine. The load average was 4 to 9 during the first run, in which two
-mutant builds also ran on two other cores, and 8 to 13 during the second, on
-8 cores. The whole target took 355 s and 426 s. Wall time counts from the
-start of the task's own sby run and includes about 15 s of model building.
-Process time is as sby reports it for the task alone.
+The checks are live at these depths. With ``SNOOP_BOUND`` set to 10 by hand,
+``snoop_fill`` fails ``snoop_answered_in_time`` in cycle 27.
+
+The times are from two runs of ``nice make formal JOBS=2``, two tasks at a
+time on the eight cores of a machine that was running a layout and a
+synthesis at the same time. The load average was 4.6 to 10.6 during the
+first run and 5.4 to 10.8 during the second. The whole target took 766 s and
+804 s, and ``snoop_held`` set both figures, since the other eight tasks
+together take about as long. Wall time counts from the start of the task's
+own sby run and includes about 20 s of model building. Process time is as
+sby reports it for the task alone. A run between these two was cut short
+when the solvers of ``snoop_held`` and ``reach_order`` were stopped from
+outside ``make``, and it is not counted.
 
 Every task has a time-out of 1,800 s in ``formal/amu.sby`` and must finish
-within half of it on two cores. The longest, ``snoop_held``, took 203 s. A
-time-out counts from the start of its sby run, which is why each task is a
-run of its own. In one sby run of all tasks, a task waiting for a free core
-uses up its time-out while it waits, and a loaded machine can then stop a
-task that would have passed.
+within half of it. The longest, ``snoop_held``, took 804 s, which leaves
+little margin. Its last two steps take most of that (483 of the solver's
+783 s in the second run), so a deeper held proof is unlikely to stay within
+half its time-out. A time-out
+counts from the start of its sby run, which is why each task is a run of its
+own. In one sby run of all tasks, a task waiting for a free core uses up its
+time-out while it waits, and a loaded machine can then stop a task that
+would have passed.
 
 What the proofs leave out
 -------------------------
@@ -453,7 +476,7 @@ per 16-bit lane and the number of give-backs its line has seen.
        ``SnoopAnswerMatchesLine`` and ``GivenDataMatchesWrites`` (every lane
        given back is the granted value or the result of its last write)
    * - 4
-     - ``SnoopAnsweredInTime``, 25 cycles plus the cycles without an SRSP
+     - ``SnoopAnsweredInTime``, 30 cycles plus the cycles without an SRSP
        credit
 
 The simulation home lets a competing requester write a line while we do not
@@ -471,8 +494,11 @@ the bind file in the testbench file list. All 119 passed and no property
 assertion fired. Together they checked 525,599 responses, 9,358
 same-address pairs, 106,324 give-backs and 37,631 snoop answers. The
 ``snoop_bound`` test measured 16 cycles at the default sizes and 13 at the
-small ones, against the bound of 25. After the merge of the area cuts from the main
-branch the small build was built again and six of its tests (``random``,
-``snoop_bound``, ``evict_hits``, ``snoop_crosses_writeback``, ``drain`` and
-``fp_random``) passed with the properties bound. The other builds were not
+small ones, against the bound of 25 that held then. These runs predate the
+30-cycle bound and the rule by which hits take E1 beside snoops (Tresco-AMU
+design notes, Hits beside fills and snoops), and were not repeated since.
+After the merge of the area cuts from the main branch the small build was
+built again and six of its tests (``random``, ``snoop_bound``,
+``evict_hits``, ``snoop_crosses_writeback``, ``drain`` and ``fp_random``)
+passed with the properties bound. The other builds were not
 run again after that merge.

@@ -15,9 +15,9 @@ reach: mode cover
 responses_env: depth 16
 order_env: depth 30
 ownership_env: depth 30
-snoop_fill: depth 40
-snoop_held: depth 46
-reach_snoop: depth 26
+snoop_fill: depth 45
+snoop_held: depth 51
+reach_snoop: depth 45
 timeout 1800
 
 [engines]

@@ -1028,11 +1028,31 @@ module amu_formal_tb
 
     // REACHABILITY
     logic [LINE_CHOICES-1:0] ack_seen_q = '0;  // GrantAck of the line in the cycle before
+    logic [LINE_CHOICES-1:0] snoop_seen_q = '0;  // the line has been snooped
+    logic [5:0] deadline_age_q[LINE_CHOICES] = '{default: '0};
+    logic [5:0] deadline_age_now[LINE_CHOICES];
+    logic deadline_due;
+
+    // The deadline age counts like a snoop's age but goes on after the answer,
+    // so its cover shows the first cycle in which the bound can fall due.
+    always_comb begin
+      deadline_due = 1'b0;
+      for (int i = 0; i < int'(LINE_CHOICES); i++) begin
+        deadline_age_now[i] = deadline_age_q[i] + 6'(srsp_credits_q != '0);
+        deadline_due |= snoop_seen_q[i] && (32'(deadline_age_now[i]) == SNOOP_BOUND);
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       for (int i = 0; i < int'(LINE_CHOICES); i++) begin
         ack_seen_q[i] <= home_srsp_valid && home_srsp_flit.kind == SRSP_GRANT_ACK &&
             fetch_line_q[home_srsp_flit.id[FETCH_IW-1:0]] == line_idx_t'(i);
+        if (snp_valid_i && snp_line_i == line_idx_t'(i)) begin
+          snoop_seen_q[i]   <= 1'b1;
+          deadline_age_q[i] <= '0;
+        end else if (snoop_seen_q[i] && deadline_age_now[i] != '1) begin
+          deadline_age_q[i] <= deadline_age_now[i];
+        end
       end
     end
 
@@ -1041,6 +1061,7 @@ module amu_formal_tb
         reach_snoop_busy : cover (snp_valid_i && open_q >= 5'd2);
         reach_snoop_after_grant : cover (snp_valid_i && ack_seen_q[snp_line_i]);
         reach_snoop_data : cover (answer && home_srsp_flit.kind == SRSP_SNP_RESP_DATA);
+        reach_snoop_deadline : cover (deadline_due);
       end
     end
   end
