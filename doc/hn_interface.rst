@@ -1333,7 +1333,10 @@ Latencies are counted at the ports, from the cycle one flit is valid to the
 cycle the other is valid. Each is measured with every outbound credit
 available, the FIFOs empty and nothing else in progress on the line.
 Throughputs are measured with 16 requesters, each keeping at most 16
-requests outstanding, and the memory model at the latencies stated. For each
+requests outstanding and sending a new one only while none of its own waits
+for the REQ port, the waiting requesters taken in turn, and each sending a
+Retried request again 4 to 24 cycles after its Retry, with the memory model
+at the latencies stated. For each
 kind of request, its answers are divided by the cycles they span, over the
 2,000 answers of that kind that follow its first 256.
 
@@ -1359,7 +1362,7 @@ kind of request, its answers are divided by the cycles they span, over the
    * - ReadUnique and WriteBack together
      - 0.4 ReadUnique and 0.4 WriteBack per cycle at once, to distinct
        lines, memory at 60 cycles. The WriteBacks come from 8 further
-       requesters, each with at most 8 outstanding.
+       requesters, each with at most 8 outstanding and one waiting.
    * - filter full
      - 0.4 ReadUnique per cycle to distinct lines when every miss
        back-invalidates a clean line held by one node, memory at 60 cycles.
