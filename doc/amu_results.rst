@@ -149,11 +149,11 @@ barrier number past BARRIERS, is reached since the small build has 16 barriers.
 ``make formal`` proves, on the least build (8 lines, 8 entries, 2 fetch slots, 2 writeback ids, 2 fill
 buffers, 2 barriers, 2 keys, both features on), that no response is lost or duplicated (depth 16), that
 same-source, same-address order holds (depth 30), that the home sees no line given back or changed that
-it did not grant (depth 30), and that a snoop to a Filling line (depth 40) or a held line (depth 46) is
-answered within 25 cycles. Each is a bounded proof, and ``doc/formal.rst`` gives why each depth reaches
-the case and what the proofs leave out. Each task is a sby run of its own with a time-out of
-1,800 s. In the CI run held to two cores the target took 814 s, and its longest task (``snoop_held``)
-385 s, under half its time-out. The same four properties run as concurrent assertions in every top-level test.
+it did not grant (depth 30), and that a snoop to a Filling line (depth 45) or a held line (depth 51) is
+answered within 30 cycles. Each is a bounded proof, and Tresco-AMU formal verification gives why each
+depth reaches the case and what the proofs leave out. Each task is a sby run of its own with a time-out
+of 1,800 s. On eight cores shared with a layout the target took 626 s, and its longest task
+(``snoop_held``) 405 s. It was not run on two cores at these depths. The same four properties run as concurrent assertions in every top-level test.
 
 Every check of the release, on this tree:
 

@@ -401,22 +401,20 @@ Why each depth covers its property:
 The checks are live at these depths. With ``SNOOP_BOUND`` set to 10 by hand,
 ``snoop_fill`` fails ``snoop_answered_in_time`` in cycle 27.
 
-The times are from two runs of ``nice make formal JOBS=2``, two tasks at a
-time on the eight cores of a machine that was running a layout and a
-synthesis at the same time. The load average was 4.6 to 10.6 during the
-first run and 5.4 to 10.8 during the second. The whole target took 766 s and
-804 s, and ``snoop_held`` set both figures, since the other eight tasks
-together take about as long. Wall time counts from the start of the task's
-own sby run and includes about 20 s of model building. Process time is as
-sby reports it for the task alone. A run between these two was cut short
-when the solvers of ``snoop_held`` and ``reach_order`` were stopped from
-outside ``make``, and it is not counted.
+The times are from one run of ``make formal JOBS=2`` on this tree, two tasks
+at a time on the eight cores of a machine that was running a layout on four
+of them. The whole target took 626 s. ``snoop_held`` took 405 s and
+``snoop_fill`` 298 s. The other tasks took 27 s to 164 s each. Wall time
+counts from the start of the task's own sby run and includes about 20 s of
+model building. Two earlier runs, on the first version of the yield rule
+with a snoop's classified op on its path, took 766 s and 804 s with
+``snoop_held`` at 765 s and 804 s, under a heavier load.
 
 Every task has a time-out of 1,800 s in ``formal/amu.sby`` and must finish
-within half of it. The longest, ``snoop_held``, took 804 s, which leaves
-little margin. Its last two steps take most of that (483 of the solver's
-783 s in the second run), so a deeper held proof is unlikely to stay within
-half its time-out. A time-out
+within half of it. The longest, ``snoop_held``, took 405 s in the run above
+and up to 804 s under load, which leaves little margin. Its last two steps
+take most of that, so a deeper held proof is unlikely to stay within half
+its time-out. A time-out
 counts from the start of its sby run, which is why each task is a run of its
 own. In one sby run of all tasks, a task waiting for a free core uses up its
 time-out while it waits, and a loaded machine can then stop a task that
