@@ -117,7 +117,7 @@ Figures from ``make test``, default build, home latency 60 cycles.
      - ``idle_power``
    * - snoop answered, snoop to answer on the ports
      - the stated 30 cycles
-     - 17 cycles worst in a random snoop stream, 18 with four snoops and eight fills competing, 17 against queued GrantAcks, 12 during a drain, 9 in an eviction stream, 12 with dirty snoops arriving behind a clean one
+     - 18 cycles worst in a random snoop stream, 18 with four snoops and eight fills competing, 17 against queued GrantAcks, 12 during a drain, 9 in an eviction stream, 12 with dirty snoops arriving behind a clean one
      - ``snoop_bound``, ``close_snoop_contended``, ``snoop_grantack_contention``, ``snoop_during_drain``, ``snoop_answer_order``, ``snoop_progress_boundary``, ``snoop_meets_eviction_placed``
 
 
