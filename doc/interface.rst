@@ -1233,9 +1233,10 @@ forced it listed in the protocol model notes:
 - Lines with a snoop waiting issue first, then lines with a fill waiting,
   each group by lowest slot, and then every other ready line in round robin.
   A stream of fills therefore cannot hold back a release.
-  The models' own estimate of the worst case was 28 cycles. The 30 cycles
-  stated above are derived from the design as built, with at most four snoops
-  in progress and hits taking E1 beside them.
+  The models' first estimate of the worst case, made before hits could take
+  E1 beside a snoop, was 28 cycles. The 30 cycles stated above are derived
+  from the design as built, with at most four snoops in progress and hits
+  taking E1 beside them.
 - The home accepts a WriteBack or Evict that overtakes our GrantAck, may Retry
   any ReadUnique, and treats a ReadUnique from the current owner as an error.
 - Every GNT credit stands for a GrantAck queue entry as well as a fill

@@ -32,7 +32,7 @@ limit. The verifier exits non-zero on any error, including a cover property
 that was never hit, so every cover below is also a check that its case is
 reachable.
 
-.. list-table:: Results of ``make model MODELS="amu_pipeline amu_protocol"`` (rumur v2025.02.02, gcc -O2 -mcx16, 4 threads, on an 8-core machine shared with a layout run and test builds)
+.. list-table:: Results of ``make model`` (rumur v2025.02.02, gcc -O2 -mcx16, 4 threads, on an 8-core machine shared with other runs)
    :header-rows: 1
 
    * - model
@@ -46,18 +46,23 @@ reachable.
      - 56 s
      - no error
    * - ``amu_pipeline``
-     - 327,834
-     - 2,316,198
-     - 165 s
+     - 343,776
+     - 2,378,506
+     - 212 s
      - no error
 
 Run times are wall clock, as printed by ``make model``, for the verifier
-alone. The liveness pass runs on one thread and takes more than half of the
-pipeline run. Before the reductions described under `Reductions`_, the
-pipeline model reached 541,880 states and ran past the limit under load.
-After them, with the release a cycle after the answer, the yield of an op in
-P2 to a hit, the eviction request register and the rules of `Hits that take
-E1 from P2`_, it reaches the 327,834 states above.
+alone. The ``amu_protocol`` row is from ``make model MODELS="amu_pipeline
+amu_protocol"`` before the last change to the pipeline model, and the
+``amu_pipeline`` row from ``make model MODELS=amu_pipeline`` after it, on a
+machine running a layout on four of its eight cores. The
+liveness pass runs on one thread and takes about four fifths of the pipeline
+run. Before the reductions described under
+`Reductions`_, the pipeline model reached 541,880 states and ran past the
+limit under load. After them, with the release a cycle after the answer, the
+yield of an op in P2 to a hit, the eviction request register, the rules of
+`Hits that take E1 from P2`_ and the `Snoop classify`_ in its own cycle, it
+reaches the 343,776 states above.
 
 Protocol model
 --------------
@@ -203,7 +208,9 @@ Every register holds what the architecture gives it:
   fill head or its forced op is masked in the pick of that cycle and in the
   vector loaded at its end.
 * P2 checking the picked line's record of its own cycle and issuing the
-  registered head entry, or dropping the op, which stays at the head.
+  registered head entry, or dropping the op, which stays at the head. Under
+  a yield or the issue hold P2 keeps its op and its yield count, and P1
+  makes no pick.
 * E1 line store read (read-old), E2 forwarding from E3, E4, E5 and the retire
   register and the ALU, E3 response and entry release, E5 write and line
   event.
@@ -214,9 +221,11 @@ Every register holds what the architecture gives it:
   the line Evicting at the end of the check cycle, and the eviction register
   that sends the request in the next cycle. Evict goes out in the send cycle,
   and a WriteBack after its victim read, made from the cycle after the send.
-* Snoop lookup on the shared CAM port (I1 waits), close, forced op, release
-  read on the read port (op reads first, a release read that has waited 3
-  cycles holds issue for one cycle) and answer.
+* Snoop lookup on its own CAM port (a request in I1 to the snooped line
+  waits), and the classify in the next cycle, which closes the line, sets
+  its forced op and loads its snoop-first bit (see `Snoop classify`_). Then
+  the release read on the read port (op reads first, a release read that
+  has waited 3 cycles holds issue for one cycle) and the answer.
 * The release, as in the snoop tracker's SENT phase. A closed line that has
   been answered stays closed for one more cycle and is given up in the
   cycle after its answer (SnpResp) or after its release read (SnpRespData),
@@ -231,7 +240,8 @@ Sizes: 2 line slots, 3 entries, one line address. Other lines are abstracted
 as inputs: a line in the same priority class as ours that P1 serves in turn,
 a fast-path hit of another line that takes E1 and the read port when P2 is
 empty or its op yields (see below), a snoop
-to another line that takes the CAM port, and a line read for the answer of
+to another line that takes the CAM port, the issue hold of a release read
+of another line (see `Snoop classify`_), and a line read for the answer of
 another line. The last one is granted only in a cycle in which E1 needs no
 read and a SnpResp that gives up our line is ready, which it then holds back
 by one cycle, and at most once per snoop of our line (see `Snoop answer
@@ -255,28 +265,35 @@ the next cycle. The model has three kinds of yield:
 * a hit of another line takes E1 from the op of another line in P2, which
   our line sees only as a cycle in which P1 makes no pick.
 
-Our op in P2 is firm when it is our forced op, our fill head once a snoop
-has closed our line, when the pick bit of a closed line is set
-(``ready_first`` of a slot whose snoop has closed it), when a snoop is in its
-lookup cycle, when a snoop of our line is in its classify cycle (the cycle
-after its lookup), or when it has yielded HIT_YIELDS = 7 times in a row. Our
-fill head yields like any other op until a snoop closes the line, and a fill
-waiting for its pick makes nothing firm. The snoop lookup has its own CAM
-port, so a request in I1 waits only when it is to the snooped line, and the
-evictor leaves only the looked-up line alone. The count is kept exactly for
-our op and cleared in every cycle without a yield. No hit takes E1 while
-issue is held for a release read.
+Our op in P2 is firm when it has yielded HIT_YIELDS = 7 times in a row, or
+when it is on a snoop's path and has already yielded while on it in this
+stay in P2 (``p2_path_yielded``). The ops on a snoop's path are our forced
+op, our fill head once a snoop has closed our line, and any op while the
+pick bit of a closed line is set (``ready_first`` of a slot whose snoop has
+closed it). Each of them can therefore give way to one hit on the path,
+whatever it yielded before. An op of our line in its snoop's classify cycle
+is not on the path. When it yields there, the classify forces it, and it is
+on the path from the next cycle. A snoop's lookup cycle makes nothing firm,
+our fill head yields like any other op until a snoop closes the line, and a
+fill waiting for its pick makes nothing firm. The count is kept exactly for
+our op. The issue hold neither counts as a yield nor clears the count, and
+every other cycle without a yield clears it. No hit takes E1 under the hold.
+The snoop lookup has its own CAM port, so a request in I1 waits only when it
+is to the snooped line, and the evictor leaves the looked-up line and the
+classified line alone.
 
 For an op of another line, the rules that belong to that line (its fill
-head, forced op or side-chain op, its own pick bits and the classify of its
-own snoop) cannot be seen from our line. A further input, ``firm``, decides
-whether our hit may take E1 from such an op, and a hit of another line takes
-it only when the fast-path input says so. We do not count the yields of an
-op of another line, so it may yield in any number of cycles in a row. This
-only adds runs to those of the RTL, and it keeps the state count down. With
-that count kept as well, the model reached 444,012 states and ran for 222 s
-while another model run shared the cores, and with a limit of 3 instead of
-7 it still reached 389,764 states in 186 s. Both passed with no error.
+head, forced op or side-chain op, and its own snoop's path) cannot be seen
+from our line. A further input, ``firm``, decides whether our hit may take E1
+from such an op, and a hit of another line takes it only when the fast-path
+input says so. Our snooped line's pick bit puts that op on our snoop's path
+too, so its yields are counted, but only up to 1, which is all the path rule
+reads. Off the path it may yield in any number of cycles in a row. This only
+adds runs to those of the RTL, and it keeps the state count down. Before the
+one-yield rule, with that count kept to 7 as well, the model reached 444,012
+states and ran for 222 s while another model run shared the cores, and with
+a limit of 3 instead of 7 it still reached 389,764 states in 186 s. Both
+passed with no error.
 
 Before this change a hit of another line could also take E1 in a cycle in
 which our P2 op was dropped. The design has no such cycle: an op that meets
@@ -284,11 +301,58 @@ a hit either yields or is firm and keeps E1, and the hit then goes to its own
 chain. The model now gives E1 to a hit of another line only when P2 is empty
 or its op yields.
 
-The snoop bound of the model stays at 15 cycles, and the cover that a snoop
-is answered at the bound is still hit. The assertion that no op yields more
-than HIT_YIELDS times in a row restates the rule. What checks the yield is
-every property below, now with yields in the runs, and the deliberate bugs
-under `Deliberate test bugs`_ show that a wrong yield is reported.
+The assertion that no op yields more than HIT_YIELDS times in a row
+restates the rule. What checks the yield is every property below, now with
+yields in the runs, and the deliberate bugs under `Deliberate test bugs`_
+show that a wrong yield is reported. The one yield on a snoop's path raises
+the model's snoop bound from 15 to 18 cycles, as the worst case under
+Checks below shows.
+
+These covers show that the new cases are reached:
+
+* ``the classified line's op yields in the classify cycle``
+* ``issue hold in the classify cycle with the line's op in P2``
+* ``classify forces the line's op that stays in P2``
+* ``forced op yields once`` and ``fill head of a closed line yields once``
+* ``our op yields while a snoop-first bit is set`` and ``op of another line
+  yields while a snoop-first bit is set``
+* ``issue hold with our op in P2 after a yield``
+
+Snoop classify
+~~~~~~~~~~~~~~
+
+A snoop is looked up in the cycle after it arrives on SNP and classified in
+the cycle after that, as in the snoop tracker. The lookup only registers the
+slot it found. The classify reads the line record of its own cycle. It
+closes a held or Filling line at the end of that cycle, or marks an
+Evicting line for its answer. It sets the forced op of a held line with
+ops waiting when no op of the line is in E1 to E5 and none issues in the
+classify cycle. The issue is the op that enters E1, P2's or I2's, so an op
+of the line that stays in P2 because it yields or the issue hold stops it
+becomes the forced op. P2 keeps it, and it issues as the forced op in a
+later cycle. The classify also loads the line's snoop-first bit at once when
+no op of the line is in E1 to E5, in P2, or in I2 while P2 is empty, all
+read from registers as the tracker reads them.
+
+The switch ``FORCE_FROM_ISSUE`` holds this rule. Set false, the classify
+judges the force from P2's registered slot, or I2's when P2 is empty, and
+the checker finds a line released with ops pending and none performed.
+
+The model's I2 can wait for a free entry with a hit, which the RTL never
+does, because its intake needs a second free entry. Such a request can
+append to our line in the classify cycle, so the model takes the chain
+after that cycle's append when it sets the forced op. In the RTL no request
+of the snooped line is in I2 in the classify cycle, so the chain is the
+same.
+
+The issue hold of another line's release read is an input that falls in the
+classify cycle of our snoop, which makes the case of a hold in that cycle
+with our op in P2 reachable. With ``OTHER_HOLD_ANYWHERE`` set, it falls
+instead in any one cycle while our snoop is outstanding. That run reached
+650,874 states and took 460 s, past the limit, and passed with a
+SNOOP_BOUND of 19, the bound cover hit. The extra cycle is a hold while our
+forced op waits for the pick. The checked model keeps the hold to the
+classify cycle.
 
 Eviction request register
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -313,9 +377,9 @@ show that both cases are reached:
 The RTL now compares the line that a snoop pins in its classify cycle with
 the held candidate at the end of the check, instead of taking the pin into
 the eviction vector of every line. The rule is the same. The model closes a
-snooped line in its lookup cycle, so the check's closed-line condition keeps
-the evictor off the line in the classify cycle, and the model needs no
-change for it.
+snooped line at the end of its classify cycle, so the check compares the
+classify slot in that cycle and the closed-line condition keeps the evictor
+off the line from the next cycle on. Both are under ``EVICT_SKIPS_LOOKUP``.
 
 We applied two deliberate bugs to scratch copies of the model and ran them
 with the options of ``make model``.
@@ -389,8 +453,10 @@ Checks
      - assertions at the pick, and a check that no fetch of a line starts
        while its writeback is outstanding
      - pass
-   * - a Filling line snooped before its head issued still performs one op
-     - progress-per-snoop assertion at the release, and a cover of the case
+   * - a Filling line snooped before its head issued still performs one op,
+       and so does a held line with ops waiting and none in flight, also
+       when its op stays in P2 in the classify cycle
+     - progress-per-snoop assertion at the release, and covers of the cases
      - pass
    * - per-line order
      - ghost sequence number checked in E2
@@ -403,28 +469,44 @@ Checks
      - invariant
      - pass
    * - snoop bound
-     - snoop age counter, at most 15 cycles from SNP to SRSP, and a cover
-       that 15 is reached
+     - snoop age counter, at most 18 cycles from SNP to SRSP, and a cover
+       that 18 is reached
      - pass, tight
    * - deadlock
      - rumur stuttering deadlock check
      - pass
 
-The worst case for the snoop bound in the model is a held line with ops
-waiting and none in flight, with the snoop on SNP in cycle 0. The snoop is
-looked up in cycle 1. P1 serves another line of the top class in cycle 2 and
-picks ours in cycle 3, P2 issues the op in cycle 4 and it writes in E5 in
-cycle 9. Fast-path ops of another line hold the read port in cycles 10 to 13,
-and issue is held in cycle 13. The release read takes the port in cycle 14,
-and the answer is on SRSP in cycle 15, the cycle in which the line is given
-up. A clean line needs no read, so a SnpResp held back by another line's read
-stays well inside the bound.
+The worst case for the snoop bound in the model is a line whose fill head
+writes in E5 in the snoop's lookup cycle, with one more op waiting. The
+snoop is on SNP in cycle 0 and looked up in cycle 1. In cycle 2 the
+classify finds the line UniqueClean with nothing in flight, forces the
+waiting op and sets the snoop-first bit. P1 serves another line of the top
+class in cycle 3, and that line's op, on our snoop's path, yields once in
+cycle 4. Our forced op is picked in cycle 5, yields once in cycle 6, issues
+in cycle 7 and writes in E5 in cycle 12. Fast-path ops of another line hold
+the read port in cycles 13 to 15, and issue is held in cycle 16. The
+release read takes the port in cycle 17, and the answer is on SRSP in cycle
+18, the cycle in which the line is given up. A clean line needs no read, so
+a SnpResp held back by another line's read stays well inside the bound.
+
+The bound was 15 while the model closed the line in its lookup cycle, and
+it rises by 3. The two yields on the snoop's path add one cycle each. The
+third comes from the separate classify cycle. A fill head that writes in
+the lookup cycle has left the pipe when the classify looks, so the classify
+forces the next op of a line that only now becomes ready. P1 had nothing of
+ours to pick in cycle 2, so the round robin still favours the other line
+and gives it cycle 3. When the model closed the line at its lookup, that
+fill head was still in flight, no op was forced, and the answer followed
+its write. A scratch copy that keeps every op on a snoop's path firm, as
+before, needs 16 with the separate classify cycle. With the hold of another
+line allowed in any cycle of the snoop (``OTHER_HOLD_ANYWHERE``) the bound
+is 19.
 
 Reductions
 ~~~~~~~~~~
 
-Two reductions keep the pipeline model inside the limit. Neither removes a
-property, a cover or a switch, and neither leaves out a run. Every state that
+Three reductions keep the pipeline model inside the limit. None removes a
+property, a cover or a switch, and none leaves out a run. Every state that
 the model reached before is still reached, or is stored as its partner under
 the symmetry below.
 
@@ -442,7 +524,10 @@ each of them. The guard now leaves out an input value in these cases:
   could yield,
 * the FP hold when P2 would not issue anyway or its op yields,
 * a line read of another line when no SnpResp that gives up our line is
-  ready, or E1 needs the read port.
+  ready, or E1 needs the read port,
+* the issue hold of another line while issue is already held, and under
+  that hold a fast-path hit or ready line of another line, the ``firm``
+  input and the FP hold.
 
 Each case is a function next to the guard (``port_free``, ``evict_takes``,
 ``other_fast_issues``, ``other_ready_wins``, ``firm_matters``, ``p2_issues``
@@ -473,6 +558,18 @@ comparisons, so they hold on the kept states exactly when they hold on all of
 them. A counterexample trace lists the kept states, so a value or sequence
 number may jump by the shift between two steps. The normalization assumes one
 line address and an even SEQS.
+
+Idle fields. At the end of each cycle the model clears a field that no
+later cycle reads before it is written again: the retire register unless an
+op of its slot is in E2 next cycle, the fill buffer once its op has passed
+E2, the result of an op that neither writes nor fills, the flag of another
+line's op in E1 unless a release read or victim read may need the port, and
+memory while the home counts a dirty line of ours as owned (the answer or
+the WbAck writes it before anything reads it). Rumur stops at any read of
+an undefined value, so a field cleared while still needed would be
+reported. With the hold of another line allowed in any cycle of the snoop,
+this took the model from 1,099,796 to 650,874 states, and the checked model
+with the hold in the classify cycle reaches 343,776.
 
 We did not narrow the FP hold. Its guard allows it only while an op of the
 P2 line is in E1. That op was issued by P2 in the cycle before, because the
@@ -586,6 +683,56 @@ rule already makes the op firm. We read the same timing in the first and
 fill bits of ``amu_issue_pick``, so the fill and forced terms of the firm
 rule matter only where the urgent term misses the line.
 
+For the one-yield rule and the separate classify cycle, we ran the bugs
+below on scratch copies with the options of ``make model``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate test bug
+     - result
+   * - The classify takes P2's op as issued whenever P2 holds an op of the
+       line, as the force was judged before
+     - ``snooped line released with ops pending and none performed since the
+       snoop`` after 17,430 states. The op of the line waits in P2 under the
+       issue hold of the classify cycle, no op is forced, and P2 drops the
+       op at the close.
+   * - ``FORCE_FROM_ISSUE`` false, so the classify judges the force from
+       P2's registered slot, or I2's when P2 is empty
+     - The same message after 40,140 states. The shortest run has a request
+       of the line waiting in I2 for an entry, which only the model can have.
+   * - An op on a snoop's path may yield twice in a row
+     - ``snoop not answered within the bound`` after 152,292 states
+   * - An op of the line in its snoop's classify cycle is put on the
+       snoop's path, with the count of yields in a row as the path count,
+       as in the first version of the rule
+     - No error, 328,656 states in 223 s. The rule only makes more ops
+       firm. The design left it because a hit in the lookup cycle then used
+       up the op's one yield, and a second hit in the classify cycle took 9
+       cycles.
+
+Each of the ten switches, set false in a scratch copy of this model, stops
+the checker within 5 s:
+
+.. list-table::
+   :header-rows: 1
+
+   * - switch set false
+     - checker stops at
+   * - ``EVICT_SKIPS_CLOSED``, ``EVICT_SKIPS_LOOKUP``
+     - ``line fetched again while its writeback is outstanding``
+   * - ``FILL_HEAD_FIRST``, ``FORCE_ONE_OP``, ``FORCE_FROM_ISSUE``
+     - ``snooped line released with ops pending and none performed since the
+       snoop``
+   * - ``P2_RECHECK``
+     - ``snoop answered with an op of the line in flight``
+   * - ``BYPASS_AFTER_ISSUE``
+     - a read of the undefined next pointer of the popped entry
+   * - ``PICK_MASK``
+     - ``P2 finds its pick empty``
+   * - ``APPEND_POP_ONE_PLACE``, ``FREE_SEES_APPEND``
+     - invariant ``every chained entry is on one chain``
+
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
 
@@ -595,15 +742,20 @@ million states lie within 25 cycles of reset, so we replaced the second line
 by the inputs above. This leaves out:
 
 * The second line's own fills, releases and victim reads on the read port,
-  its entries, and its share in holding issue for a release read.
+  and its entries. Its share in holding issue for a release read is the
+  hold input, which falls only in the classify cycle of our snoop (see
+  `Snoop classify`_), and the read grant that follows that hold is left out.
+* The snoop-first bit of another line's snoop, which puts our op in P2 on
+  that snoop's path. Without it our op may yield where the RTL keeps it
+  firm, which only adds runs.
 * The I2 wait for an Invalid slot, which one address cannot reach.
 * Lanes and words (one word per line), the FP adder (its issue stall only as
   the drop input above, and only one cycle after an op of the line), the
   payload RAM, the response sender and response credits.
-* The Grant and the snoop classify loading their line's pick bits in their
-  own cycle, which the RTL does to keep the fill head and the forced op on
-  time. In the model those bits come from the records a cycle later, so the
-  model's snoop bound is the slower case.
+* The Grant loading its line's fill-ready bit in its own cycle, which the
+  RTL does to keep the fill head on time. In the model that bit comes from
+  the records a cycle later. The snoop classify does load its line's
+  snoop-first bit at once, as in the RTL.
 * Fetch slots and Retry (a Grant may arrive in any cycle after the fetch
   starts), writeback ids and WB and SRSP credits (always available).
 * Grant with error, wait-on-address monitor keys and the APB drain.
@@ -611,11 +763,6 @@ by the inputs above. This leaves out:
   head register is free.
 * The evictor's low-water condition and its sweep cycle. The check may take
   any eligible line in any cycle, which covers every setting.
-* Evictions in a snoop lookup cycle. The check compares its candidate with
-  the CAM key, which is the snoop's line in a lookup cycle. The RTL can
-  therefore evict our line while another line's snoop is looked up, and can
-  evict the line of a request that waits in I1 behind a lookup. The model
-  takes no line in a lookup cycle.
 * Snoops more than one at a time. A snoop arrives only when the previous one
   has been looked up. Other lines' answers reach ours only through the one
   line read above, so the model does not show a SnpResp held back by more
@@ -623,6 +770,11 @@ by the inputs above. This leaves out:
   another line and the SRSP flit register that this answer holds in the
   cycle after its read, which the design notes count as two more cycles of
   hold (Snoop answer order).
+* The answer in the classify cycle. The tracker answers in its classify
+  cycle when nothing is left to wait for, and then counts the op in P2, by
+  its registered slot, as one that may issue. The model answers from the
+  line record in the cycle after the close at the earliest, so it needs no
+  such term and cannot check it.
 * The answer in the cycle of the last write. The tracker can take an answer
   in the cycle of the line's last E5 write, and the model takes it in the
   cycle after. A SnpResp and its release therefore come a cycle later in the
@@ -632,14 +784,8 @@ by the inputs above. This leaves out:
   release. The model's snoop bound is therefore one cycle short of the RTL
   for a dirty line.
 * Stale reads two writes back, which values modulo 2 cannot show.
-* The snoop classify compare of the RTL, which reads P2's registered slot
-  and is the reason for no yield in a classify cycle. The model closes the
-  line and sets its forced op in the lookup cycle, so it keeps the classify
-  rule but cannot show what a yield in that cycle would break.
-* The count of yields of another line's op in P2 (see `Hits that take E1
-  from P2`_), and the count kept through a snoop hold. The model drops the
-  P2 op while issue is held for a release read, as before, where the RTL
-  holds it and keeps its count.
+* The count of yields of another line's op in P2 beyond 1 (see `Hits that
+  take E1 from P2`_).
 * Latency. P2 holds a pointer to the chain head, so an op that leaves P2
   without issuing stays at the head and is picked again, and only the snoop
   bound measures time.
@@ -656,28 +802,32 @@ Decisions for the specification
 D1. Evictor
    The evictor picks only a line that is UniqueClean or UniqueDirty, not
    pinned by I1 or I2, with an empty chain, no op in E1 to E5 and no snoop
-   close. It makes no pick in a cycle in which the CAM serves a snoop, because
-   that lookup can close the same line in the same cycle. The check marks
+   close. It leaves alone the line that a snoop looks up and, in the next
+   cycle, the line that the snoop classifies, because the classify closes
+   that line from the records of its own cycle. The check marks
    the line Evicting at the end of its cycle, so a snoop looked up from the
    next cycle on follows the rule for a writeback outstanding. This holds in
    the send cycle too, while the WriteBack or Evict is still in the eviction
    register.
 
 D2. Snoop to a Filling line
-   The line is closed at its lookup. If its head has not issued, the head
-   issues with its fill in the top priority class, and the release waits for
-   that op's E5 write. GrantAck is not delayed.
+   The line is closed at its classify, the cycle after its lookup. If its
+   head has not issued, the head issues with its fill in the top priority
+   class, and the release waits for that op's E5 write. GrantAck is not
+   delayed.
 
 D3. Snoop to a held line
-   The line is closed at its lookup. Ops issued up to and including the cycle
-   of the lookup, by P2 or by the I2 fast path, complete before the release.
-   If there are none and the chain is not empty (counting an append in the
-   cycle of the lookup), exactly one waiting op issues in the top priority
-   class and the release waits for its E5 write. No other op of the line
-   issues after the close. With D2 every ownership tenure already performs one
-   op, so two requesters cannot take the line from each other without work
-   even without the forced op. The forced op is what makes every snoop that
-   finds ops pending complete one of them.
+   The line is closed at its classify, the cycle after its lookup. Ops
+   issued up to and including the classify cycle, by P2 or by the I2 fast
+   path, complete before the release. If there are none and the chain is
+   not empty, exactly one waiting op issues in the top priority class and
+   the release waits for its E5 write. The classify judges this from the op
+   that issues in its cycle, so an op of the line that stays in P2 (it gives
+   way to a hit, or the issue hold stops it) is the one forced. No other op
+   of the line issues after the close. With D2 every ownership tenure already
+   performs one op, so two requesters cannot take the line from each other
+   without work even without the forced op. The forced op is what makes
+   every snoop that finds ops pending complete one of them.
 
 D4. P2 checks the line record of its own cycle
    The ready vector is registered, so P2 acts on readiness that is two cycles
@@ -705,13 +855,23 @@ D6. Release read
 D7. Snoop bound
    P1 serves the top priority class (fills and snooped lines) round robin. A
    fixed order would let a stream of fills to other lines hold back a snooped
-   line without limit. The model gives 15 cycles with one competing line. At
-   full size we add up to 3 cycles for other snoops queued at the CAM (4 SNP
-   credits), up to 6 more P1 turns for other lines of the top class (4 fill
-   buffers and 3 other snooped lines, one of them already counted), up to 3
-   cycles for other release reads ahead of ours, and 1 cycle for a GrantAck
-   on SRSP. That is 28 cycles. We propose that the specification states 32
-   cycles, the requirement's figure, with SRSP credits available.
+   line without limit. The model now gives 18 cycles with one competing line
+   (15 before the classify had its own cycle and ops on a snoop's path could
+   give way to a hit). The estimate below was made on the 15 and is kept as
+   it was proposed. At full size we add up to 3 cycles for other snoops
+   queued at the CAM (4 SNP credits), up to 6 more P1 turns for other lines
+   of the top class (4 fill buffers and 3 other snooped lines, one of them
+   already counted), up to 3 cycles for other release reads ahead of ours,
+   and 1 cycle for a GrantAck on SRSP. That is 28 cycles. We propose that
+   the specification states 32 cycles, the requirement's figure, with SRSP
+   credits available.
+
+   The 30 cycles now stated are derived from the design as built
+   (Tresco-AMU design notes, Budgets). The model's 18 is that derivation's
+   lone dirty snoop with both yields, 18 cycles there, plus the pick of one
+   other snooped line, which the derivation counts among the other
+   trackers, less the cycle that the model saves by counting the answer on
+   SRSP in its release cycle.
 
 D8. Snoop to a line not held
    A snoop that finds no slot and no writeback outstanding is answered at
@@ -863,6 +1023,22 @@ the top-level testbench must have.
      - ``fp_hold_other_line``, ``same_line_fp_lanes`` and the directed test
        of an op held in P2 behind an FP add with its line picked again,
        with ``DroppedOpStaysHead`` and ``DroppedOpPickedFirst``
+   * - ``FORCE_FROM_ISSUE`` (pipeline)
+     - The op of held line L waits in P2 in the classify cycle of a snoop of
+       L, because the issue hold of another line's release read stops issue
+       (or the op gives way to a hit). The classify counts it as issued and
+       forces nothing, P2 then finds L closed and drops the op, and L is
+       released with ops pending and none performed. The shortest run with
+       the switch false has a request of L waiting in I2 for an entry
+       instead, which only the model can have. The run above is the one
+       found when only P2's op is counted (`Deliberate test bugs`_).
+     - D3, the force judged from the op that issues
+     - ``snoop_classify_op_in_p2``: L with two ops waiting, the snoop timed
+       so that the first op is in P2 in its classify cycle, once with a hit
+       to another held line in I2 in that cycle and once with another line's
+       release read holding issue in it. Expect one op of L answered before
+       the snoop answer, the rest after a refetch, and the cover
+       ``ClassifiedOpYields`` hit.
    * - ``HOME_ACK_WAIT`` (protocol)
      - The home acks our WriteBack before its snoop reaches us. We free the
        slot, and the snoop finds a line not held, or a refetch of it.

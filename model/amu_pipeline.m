@@ -4,15 +4,20 @@ const
   ADDRS: 1;
   VALUES: 2;
   SEQS: 4;
-  SNOOP_BOUND: 15;           -- cycles from the snoop on SNP to the answer on SRSP
+  SNOOP_BOUND: 18;           -- cycles from the snoop on SNP to the answer on SRSP
   HIT_YIELDS: 7;             -- cycles in a row an op in P2 gives E1 to hits
   CHECK_BOUND: true;         -- count snoop age (multiplies the state count)
+
+  -- Another line's issue hold falls only in the classify cycle of our snoop.
+  -- Set true, it may fall in any one cycle of the snoop, which doubles the
+  -- state count and needs a SNOOP_BOUND of 19.
+  OTHER_HOLD_ANYWHERE: false;
 
   -- Each switch is true in the checked model. Setting one false brings back
   -- the rule as it stood before the fix, and the checker finds its
   -- counterexample.
   EVICT_SKIPS_CLOSED: true;  -- evictor leaves snoop-closed lines alone
-  EVICT_SKIPS_LOOKUP: true;  -- evictor leaves the line the snoop looks up alone
+  EVICT_SKIPS_LOOKUP: true;  -- evictor leaves the line a snoop looks up or classifies alone
   FILL_HEAD_FIRST: true;     -- snooped Filling line performs its head op first
   FORCE_ONE_OP: true;        -- snooped held line performs one waiting op first
   P2_RECHECK: true;          -- P2 checks the line record before it issues
@@ -20,6 +25,7 @@ const
   PICK_MASK: true;           -- pick masks a line whose last op or fill head P2 holds
   APPEND_POP_ONE_PLACE: true; -- append meeting the pop of the last entry
   FREE_SEES_APPEND: true;    -- WbAck or release counts an append of the same cycle
+  FORCE_FROM_ISSUE: true;    -- classify forces by the op that issues, not by P2's slot
 
 type
   slot_t: 0..SLOTS-1;
@@ -120,6 +126,7 @@ type
     p2_slot: slot_t;
     p2_head: entry_t;        -- entry read at the pick, P2 issues it
     p2_yields: yields_t;     -- cycles in a row our op in P2 has yielded
+    p2_path_yielded: boolean; -- the op in P2 yielded while on a snoop's path
     ready: array[slot_t] of boolean;      -- registered ready vector
     ready_first: array[slot_t] of boolean; -- fills and snooped lines
     rr_other: boolean;       -- round robin between this line and the others
@@ -133,13 +140,15 @@ type
     lines: array[slot_t] of line_t;
     entries: array[entry_t] of entry_rec_t;
     snp: snp_t;              -- snoop captured, CAM lookup this cycle
-    snp_classify: boolean;   -- classify cycle of a snoop of this line
+    cls: boolean;            -- classify cycle of a snoop of this line
+    cls_slot: slot_t;        -- slot found by its lookup
     home: array[addr_t] of home_t;
     age: array[addr_t] of age_t;          -- ghost, snoop age
     val: array[addr_t] of value_t;        -- ghost, value in line order
     next_seq: array[addr_t] of seq_t;     -- ghost
     next_exec: array[addr_t] of seq_t;    -- ghost
     other_read_seen: boolean;             -- a read of another line held back our answer
+    other_hold_seen: boolean;             -- another line's release read held issue
   end;
 
 var
@@ -265,22 +274,46 @@ begin
   return exists s: slot_t do o.lines[s].read_wait >= 3 end;
 end;
 
--- The op in P2 keeps E1 from a hit: the fill head of a closed line, a
--- forced op, an op of the line in its snoop's classify cycle, the pick bit
--- of a closed line, a snoop lookup, or HIT_YIELDS yields in a row. Our
--- classify does not make an op of another line firm, and a fill waiting for
--- its pick makes nothing firm.
-function p2_firm(var o: pipe_t): boolean;
+-- A closed line waits for the pick (its snoop-first bit).
+function urgent(var o: pipe_t): boolean;
+begin
+  return exists s: slot_t do o.ready_first[s] & o.lines[s].snoop = SN_CLOSED end;
+end;
+
+-- The op in P2 is on a snoop's path: the fill head of a closed line, a
+-- forced op, or any op while a snoop-first bit is set. An op of the line
+-- in its snoop's classify cycle is not: when it yields there, the classify
+-- forces it, and it joins the path in the next cycle.
+function p2_snoop_path(var o: pipe_t): boolean;
 begin
   if o.p2_valid then
     if (o.lines[o.p2_slot].state = L_FILLING & !o.lines[o.p2_slot].fill_issued &
         o.lines[o.p2_slot].snoop = SN_CLOSED) |
-       o.lines[o.p2_slot].forced | o.snp_classify then
+       o.lines[o.p2_slot].forced then
       return true;
     endif;
   endif;
-  return o.p2_yields = HIT_YIELDS | o.snp.valid |
-         exists s: slot_t do o.ready_first[s] & o.lines[s].snoop = SN_CLOSED end;
+  return urgent(o);
+end;
+
+-- The op in P2 keeps E1 from a hit once it is on a snoop's path and has
+-- already yielded while on it in this stay in P2, which a hold does not
+-- end, or after HIT_YIELDS yields in a row. Yields made before it joined
+-- the path do not count. The count of an op of another line stops at 1.
+function p2_firm(var o: pipe_t): boolean;
+begin
+  return (p2_snoop_path(o) & o.p2_path_yielded) |
+         (o.p2_valid & o.p2_yields = HIT_YIELDS);
+end;
+
+-- An op of the line is in P2, or in I2 while P2 is empty, so it may issue
+-- in this cycle. Both come from registers only.
+function may_issue(var o: pipe_t; s: slot_t): boolean;
+begin
+  if o.p2_valid | o.p2_other then
+    return o.p2_valid & o.p2_slot = s;
+  endif;
+  return o.i2.valid & o.i2.hit & o.i2.slot = s;
 end;
 
 -- An entry can be allocated: the table counts ops in E1 to E3 as held.
@@ -339,6 +372,7 @@ begin
   return exists s: slot_t do
            (o.lines[s].state = L_CLEAN | o.lines[s].state = L_DIRTY) &
            !(o.snp.valid & !o.snp.other & o.snp.addr = o.lines[s].tag & EVICT_SKIPS_LOOKUP) &
+           !(o.cls & o.cls_slot = s & EVICT_SKIPS_LOOKUP) &
            !(o.i1.valid & o.i1.addr = o.lines[s].tag) &
            !(o.i2.valid & o.i2.addr = o.lines[s].tag) &
            o.lines[s].empty & o.lines[s].inflight = 0 &
@@ -354,18 +388,19 @@ begin
 end;
 
 -- Our hit may take E1 from the op of another line in P2, and that line's
--- own rules (fill head, forced op, side-chain op, its pick bits, a classify
--- of its snoop) are the firm input.
+-- own rules (fill head, forced op, side-chain op, its own snoop's path and
+-- its yield count) are the firm input.
 function firm_matters(var o: pipe_t): boolean;
 begin
   return o.p2_other & i2_fast_ok(o) & !p2_firm(o);
 end;
 
 -- A ready line of another address wins the round robin. P1 makes no pick
--- while our hit takes E1 from the op in P2.
+-- under the issue hold or while our hit takes E1 from the op in P2.
 function other_ready_wins(var o: pipe_t; firm: boolean): boolean;
 begin
-  return (o.rr_other |
+  return !issue_blocked(o) &
+         (o.rr_other |
           !exists s: slot_t do
             o.ready[s] & !(PICK_MASK & o.p2_valid & o.p2_slot = s & last_taken(o.lines[s]))
           end) &
@@ -457,6 +492,7 @@ begin
   undefine p.p2_slot;
   undefine p.p2_head;
   p.p2_yields := 0;
+  p.p2_path_yielded := false;
   for s: slot_t do
     p.ready[s] := false;
     p.ready_first[s] := false;
@@ -480,7 +516,8 @@ begin
   p.snp.valid := false;
   p.snp.other := false;
   undefine p.snp.addr;
-  p.snp_classify := false;
+  p.cls := false;
+  undefine p.cls_slot;
   for a: addr_t do
     p.home[a].owned := false;
     p.home[a].snooped := false;
@@ -493,6 +530,7 @@ begin
     p.next_exec[a] := 0;
   end;
   p.other_read_seen := false;
+  p.other_hold_seen := false;
 end;
 
 -- ONE CLOCK CYCLE
@@ -505,7 +543,8 @@ ruleset req_valid: boolean; req_addr: addr_t;
         fp_hold: boolean;
         other: other_e;
         firm: boolean;
-        other_read: boolean do
+        other_read: boolean;
+        other_hold: boolean do
 rule "clock"
   (req_valid | req_addr = 0) &
   -- home rules for its inputs
@@ -523,19 +562,29 @@ rule "clock"
                p.lines[p.p2_slot].snoop = SN_NONE &
                (p.lines[p.p2_slot].state = L_CLEAN | p.lines[p.p2_slot].state = L_DIRTY))) &
   (env != ENV_WB_ACK | (p.home[env_addr].wb = WB_SENT & !p.home[env_addr].snooped)) &
+  -- The issue hold of a release read of another line falls in the classify
+  -- cycle of our snoop, or in any one cycle while it is outstanding.
+  (!other_hold |
+   (!p.other_hold_seen &
+    (p.cls | (OTHER_HOLD_ANYWHERE & exists x: addr_t do p.home[x].snooped end)))) &
   -- inputs that change nothing
   (!req_valid | port_free(p)) &
   (!evict | evict_takes(p)) &
-  (other != OTHER_FAST | other_fast_issues(p)) &
-  (other != OTHER_READY | other_ready_wins(p, firm)) &
-  (!firm | firm_matters(p)) &
-  (!fp_hold | (p2_issues(p, false) & !(other = OTHER_FAST & !p2_firm(p)))) &
+  (!other_hold | !issue_blocked(p)) &
+  (other != OTHER_FAST | (other_fast_issues(p) & !other_hold)) &
+  (other != OTHER_READY | (other_ready_wins(p, firm) & !other_hold)) &
+  (!firm | (firm_matters(p) & !other_hold)) &
+  (!fp_hold | (p2_issues(p, false) & !other_hold & !(other = OTHER_FAST & !p2_firm(p)))) &
   (!other_read | other_read_blocks(p))
 ==>
 var
   o: pipe_t;
   issue: op_t;
   issue_block: boolean;
+  hold: boolean;
+  classified: slot_t;
+  snoop_first: boolean;
+  busy: boolean;
   cam_busy: boolean;
   i2_done: boolean;
   i2_alloc: boolean;
@@ -586,8 +635,16 @@ begin
   wb_ack := false;
 
   -- Release reads that have waited 3 cycles hold issue for one cycle, so the
-  -- read port is free for them in the next cycle.
+  -- read port is free for them in the next cycle. Under the hold P2 keeps
+  -- its op and its yield count, and P1 makes no pick.
   issue_block := exists s: slot_t do o.lines[s].read_wait >= 3 end;
+  hold := issue_block | other_hold;
+  if other_hold & OTHER_HOLD_ANYWHERE then
+    p.other_hold_seen := true;
+  endif;
+  cover "issue hold with our op in P2 after a yield" hold & o.p2_valid & o.p2_yields > 0;
+  cover "issue hold in the classify cycle with the line's op in P2"
+    hold & o.cls & o.p2_valid & o.p2_slot = o.cls_slot;
 
   -- HOME EVENTS
   switch env
@@ -643,9 +700,10 @@ begin
 
   -- SNOOP LOOKUP
   -- The snoop has its own CAM port. A request in I1 to the snooped line
-  -- waits this cycle.
+  -- waits this cycle. The result is registered for the classify.
   cam_busy := o.snp.valid & !o.snp.other & o.i1.valid & o.snp.addr = o.i1.addr;
-  p.snp_classify := o.snp.valid & !o.snp.other;
+  p.cls := false;
+  undefine p.cls_slot;
   if o.snp.valid then
     p.snp.valid := false;
     p.snp.other := false;
@@ -657,21 +715,13 @@ begin
     for s: slot_t do
       if o.lines[s].state != L_INVALID & o.lines[s].tag = a then
         found := true;
-        switch o.lines[s].state
-        case L_FETCHING:
+        if o.lines[s].state = L_FETCHING then
           error "snoop to a Fetching line";
-        case L_EVICTING:
-          p.lines[s].snoop := SN_EVICTING;
-          cover "snoop to an Evicting line" true;
-          cover "snoop finds the line Evicting in the send cycle" o.home[a].wb = WB_REGISTERED;
-        else
-          -- The close. Its forced op and owed ops are settled below, once the
-          -- issue of this cycle is known.
-          assert o.lines[s].snoop = SN_NONE "second snoop to a closed line";
-          p.lines[s].snoop := SN_CLOSED;
-          cover "snoop to Filling line before its head issued"
-            o.lines[s].state = L_FILLING & !o.lines[s].fill_issued;
-        endswitch;
+        endif;
+        cover "snoop finds the line Evicting in the send cycle"
+          o.lines[s].state = L_EVICTING & o.home[a].wb = WB_REGISTERED;
+        p.cls := true;
+        p.cls_slot := s;
       endif;
     end;
     if !found then
@@ -681,10 +731,10 @@ begin
 
   -- YIELD
   -- A hit in I2 takes E1 from the op in P2 unless that op is firm. P2 then
-  -- keeps its op and P1 makes no pick, as under the snoop hold, and the op
+  -- keeps its op and P1 makes no pick, as under the issue hold, and the op
   -- tries again next cycle.
-  hit_ok := i2_fast_ok(o);
-  other_hit := other = OTHER_FAST & !issue_block;
+  hit_ok := i2_fast_ok(o) & !other_hold;
+  other_hit := other = OTHER_FAST & !hold;
   p2_full := o.p2_valid | o.p2_other;
   firm_p2 := p2_firm(o) | (o.p2_other & firm);
   assert !firm | (hit_ok & o.p2_other & !p2_firm(o)) "firm input left out wrongly";
@@ -697,14 +747,21 @@ begin
     cover "our hit takes E1 from an op of another line in P2" hit_ok;
     cover "our op in P2 yields HIT_YIELDS times in a row"
       o.p2_valid & o.p2_yields = HIT_YIELDS - 1;
+    cover "the classified line's op yields in the classify cycle"
+      o.cls & o.p2_valid & o.p2_slot = o.cls_slot;
+    cover "forced op yields once" o.p2_valid & o.lines[o.p2_slot].forced;
+    cover "fill head of a closed line yields once"
+      o.p2_valid & o.lines[o.p2_slot].snoop = SN_CLOSED & o.lines[o.p2_slot].state = L_FILLING;
+    cover "our op yields while a snoop-first bit is set" o.p2_valid & urgent(o);
+    cover "op of another line yields while a snoop-first bit is set" o.p2_other & urgent(o);
   endif;
 
   -- P2: ISSUE FROM THE TABLE
-  other_issue := o.p2_other & !issue_block & !yield;
+  other_issue := o.p2_other & !hold & !yield;
   if o.p2_valid then
     -- fp_hold stands for an FP add of the line still in E1 or E2 on the
     -- same lanes. The op is dropped and the line stays ready.
-    if !o.lines[o.p2_slot].empty & !issue_block & !fp_hold & !yield &
+    if !o.lines[o.p2_slot].empty & !hold & !fp_hold & !yield &
        (issuable(o.lines[o.p2_slot]) | !P2_RECHECK) then
       if isundefined(o.p2_head) then
         error "P2 issues with no entry read";
@@ -768,7 +825,7 @@ begin
         i2_done := true;
         assert hit_ok = ((o.lines[o.i2.slot].state = L_CLEAN | o.lines[o.i2.slot].state = L_DIRTY) &
                          o.lines[o.i2.slot].snoop = SN_NONE & o.lines[o.i2.slot].empty &
-                         !issue_block)
+                         !hold)
           "fast-path condition differs from the I2 record";
         if hit_e1 then
           assert !issue.valid & !other_issue "fast path meets an issue from P2";
@@ -893,19 +950,38 @@ begin
     p.next_seq[req_addr] := (o.next_seq[req_addr] + 1) % SEQS;
   endif;
 
-  -- CLOSE: FORCED OP AND OWED OPS
-  -- Ops issued in the cycle of the close count as in flight.
-  if o.snp.valid then
-    for s: slot_t do
-      if p.lines[s].snoop = SN_CLOSED & o.lines[s].snoop = SN_NONE then
-        -- Ops in flight at the close complete before the release.
-        p.lines[s].snoop_ops := o.lines[s].inflight > 0 | (issue.valid & issue.slot = s);
-        p.lines[s].snoop_owed := !p.lines[s].empty | p.lines[s].snoop_ops;
-        p.lines[s].forced := FORCE_ONE_OP & o.lines[s].state != L_FILLING &
-                             o.lines[s].inflight = 0 & !(issue.valid & issue.slot = s) &
-                             !p.lines[s].empty;
+  -- SNOOP CLASSIFY: CLOSE, FORCED OP AND OWED OPS
+  -- The line is closed at the end of the cycle after its lookup, from the
+  -- records of that cycle. Ops issued in the classify cycle count as in
+  -- flight. The force is judged from the op that issues, which is I2's when
+  -- the op in P2 yields, so an op of the line that stays in P2 becomes the
+  -- forced op. The chain is taken after this cycle's append, which only a
+  -- request waiting in I2 for an entry can make.
+  if o.cls then
+    classified := o.cls_slot;
+    a := o.lines[classified].tag;
+    if o.lines[classified].state = L_EVICTING then
+      p.lines[classified].snoop := SN_EVICTING;
+      cover "snoop to an Evicting line" true;
+    elsif held(o.lines[classified].state) then
+      assert o.lines[classified].snoop = SN_NONE "second snoop to a closed line";
+      p.lines[classified].snoop := SN_CLOSED;
+      cover "snoop to Filling line before its head issued"
+        o.lines[classified].state = L_FILLING & !o.lines[classified].fill_issued;
+      -- Ops in flight at the close complete before the release.
+      busy := o.lines[classified].inflight > 0 | (issue.valid & issue.slot = classified);
+      p.lines[classified].snoop_ops := busy;
+      p.lines[classified].snoop_owed := !p.lines[classified].empty | busy;
+      if !FORCE_FROM_ISSUE then
+        busy := o.lines[classified].inflight > 0 | may_issue(o, classified);
       endif;
-    end;
+      p.lines[classified].forced := FORCE_ONE_OP & o.lines[classified].state != L_FILLING &
+                                    !busy & !p.lines[classified].empty;
+      cover "classify forces the line's op that stays in P2"
+        p.lines[classified].forced & o.p2_valid & o.p2_slot = classified;
+    else
+      error "classify finds the line neither held nor Evicting";
+    endif;
   endif;
 
   -- E5: LINE STORE WRITE
@@ -943,6 +1019,7 @@ begin
   if o.e2.valid then
     if o.e2.fill then
       old := o.lines[o.e2.slot].fill;
+      undefine p.lines[o.e2.slot].fill;
     elsif o.e3.valid & o.e3.slot = o.e2.slot & o.e3.writes then
       old := o.e3.value;
     elsif o.e4.valid & o.e4.slot = o.e2.slot & o.e4.writes then
@@ -966,8 +1043,10 @@ begin
     if writes then
       p.e3.value := (old + 1) % VALUES;
       p.val[o.e2.addr] := (old + 1) % VALUES;
-    else
+    elsif o.e2.fill then
       p.e3.value := old;
+    else
+      undefine p.e3.value;
     endif;
     if o.lines[o.e2.slot].snoop = SN_CLOSED then
       p.lines[o.e2.slot].snoop_ops := true;
@@ -985,12 +1064,12 @@ begin
 
   -- ISSUE INTO E1
   p.e1 := issue;
-  other_fast := !issue_block & (!p2_full | !p2_firm(o));
+  other_fast := !hold & (!p2_full | !p2_firm(o));
   p.e1_other := other_issue | other_e1;
   assert other_e1 = (other = OTHER_FAST & other_fast) "fast-path hit of another line lost";
-  assert o.i2.valid | other_fast = other_fast_issues(o)
+  assert o.i2.valid | other_hold | other_fast = other_fast_issues(o)
     "fast-path input left out wrongly";
-  assert !o.p2_valid | fp_hold | yield | pop[o.p2_slot] = p2_issues(o, false)
+  assert !o.p2_valid | fp_hold | yield | other_hold | pop[o.p2_slot] = p2_issues(o, false)
     "FP hold input left out wrongly";
   if issue.valid then
     p.lines[issue.slot].inflight := p.lines[issue.slot].inflight + 1;
@@ -1014,14 +1093,15 @@ begin
   -- EVICTOR
   -- The check takes a held line that is not pinned by I1 or I2, with an empty
   -- chain and no op in flight, and marks it Evicting at the end of the cycle.
-  -- It leaves the line a snoop looks up alone, because that snoop may close
-  -- the line in the same cycle. The request goes out of the eviction
-  -- register in the next cycle.
+  -- It leaves alone the line a snoop looks up and the line it classifies,
+  -- because the classify closes that line from the records of its cycle. The
+  -- request goes out of the eviction register in the next cycle.
   eligible := false;
   for s: slot_t do
     if !eligible &
        (o.lines[s].state = L_CLEAN | o.lines[s].state = L_DIRTY) &
        !(o.snp.valid & !o.snp.other & o.snp.addr = o.lines[s].tag & EVICT_SKIPS_LOOKUP) &
+       !(o.cls & o.cls_slot = s & EVICT_SKIPS_LOOKUP) &
        !(o.i1.valid & o.i1.addr = o.lines[s].tag) &
        !(o.i2.valid & o.i2.addr = o.lines[s].tag) &
        o.lines[s].empty & o.lines[s].inflight = 0 &
@@ -1105,6 +1185,7 @@ begin
         p.home[a].snooped := false;
         p.age[a] := 0;
         p.other_read_seen := false;
+        p.other_hold_seen := false;
         p.lines[s].read_wait := 0;
         if o.lines[s].snoop = SN_EVICTING then
           p.lines[s].snoop := SN_NONE;
@@ -1157,16 +1238,24 @@ begin
   -- address in the class of this one takes turns with it.
   pick_valid := false;
   pick_other := false;
-  if yield then
-    -- The P2 registers and the round robin are held. Only the yields of our
-    -- own op are counted. An op of another line may yield in any number of
-    -- cycles in a row, which keeps the state count down and only adds runs.
+  if yield | hold then
+    -- The P2 registers and the round robin are held. A hold neither counts
+    -- as a yield nor clears the count. The yields of an op of another line
+    -- are counted to 1 only, so it may yield in any number of cycles in a
+    -- row off a snoop's path, which keeps the state count down and only
+    -- adds runs.
     assert other != OTHER_READY "other-line input left out wrongly";
-    if o.p2_valid then
+    if yield & o.p2_valid then
       p.p2_yields := o.p2_yields + 1;
+    elsif yield then
+      p.p2_yields := 1;
+    endif;
+    if yield & p2_snoop_path(o) then
+      p.p2_path_yielded := true;
     endif;
   else
     p.p2_yields := 0;
+    p.p2_path_yielded := false;
     for s: slot_t do
       if !pick_valid & o.ready[s] & o.ready_first[s] & !masked[s] then
         pick_valid := true;
@@ -1214,9 +1303,13 @@ begin
   endif;
   -- The ready bits load from the records as they stand in this cycle, and
   -- from the P2 line of this cycle, so they lag the records by one cycle.
+  -- The classify loads the first bit of its line at once when no op of the
+  -- line is in flight or may issue, as the tracker does from registers.
   for s: slot_t do
+    snoop_first := o.cls & o.cls_slot = s & !ops_in_pipe(o, s) & !may_issue(o, s);
     p.ready[s] := issuable(o.lines[s]) & !masked[s];
-    p.ready_first[s] := issuable(o.lines[s]) & priority(o.lines[s]) & !masked[s];
+    p.ready_first[s] := issuable(o.lines[s]) & (priority(o.lines[s]) | snoop_first) &
+                        !masked[s];
   end;
 
   -- SNOOP AGE
@@ -1224,6 +1317,33 @@ begin
     if CHECK_BOUND & p.home[x].snooped then
       assert o.age[x] + 1 < SNOOP_BOUND "snoop not answered within the bound";
       p.age[x] := o.age[x] + 1;
+    endif;
+  end;
+
+  -- IDLE FIELDS
+  -- A field that no later cycle reads before it is written again is
+  -- cleared, so that states which differ only there are stored once. The
+  -- retire register matters only to an op of its slot in E2 next cycle, and
+  -- E1 of another line only to a read of the port. Memory is stale while
+  -- the home counts a dirty line of ours as owned, and the answer or the
+  -- WbAck writes it before anything reads it.
+  if p.retire.valid & !(p.e2.valid & !p.e2.fill & p.e2.slot = p.retire.slot) then
+    p.retire.valid := false;
+    undefine p.retire.slot;
+    undefine p.retire.value;
+  endif;
+  if !exists s: slot_t do
+       p.lines[s].snoop = SN_CLOSED | p.lines[s].snoop = SN_EVICTING |
+       (p.lines[s].state = L_EVICTING & p.lines[s].victim_read)
+     end then
+    p.e1_other := false;
+  endif;
+  for s: slot_t do
+    if p.lines[s].state = L_DIRTY |
+       (p.lines[s].state = L_EVICTING & p.lines[s].evict_dirty) then
+      if p.home[p.lines[s].tag].owned then
+        undefine p.home[p.lines[s].tag].mem;
+      endif;
     endif;
   end;
 

@@ -125,7 +125,7 @@ make lint test elab coverage formal mutants
 | `make formal` | SymbiYosys bounded proofs of the AMU's four port properties (`formal/`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants.tsv` for both blocks, each on a copy of `rtl/`, and the rows marked equivalent proved again with eqy |
 | `make hn-test`, `make sys-test` | the home node's list or the system test alone |
-| `make model` | the rumur protocol and pipeline models of both blocks in `model/` (outside CI) |
+| `make model` | the rumur protocol and pipeline models of both blocks in `model/` (outside CI, needs the Debian package `rumur`) |
 | `make synth`, `make hn-synth` | OpenROAD flow synthesis for ASAP7 at full size with a slow-corner timing report by unit (outside CI) |
 | `make pnr` | the AMU laid out unit by unit at reduced sizes (outside CI) |
 | `make gls`, `make gls-rtl` | the AMU's gate-level bench on the netlist in Icarus, and on the RTL (outside CI) |
