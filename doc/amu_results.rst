@@ -331,19 +331,22 @@ Protocol models
 ---------------
 
 ``make model`` runs both rumur models and prints each one's states and run time. It needs Debian's
-``rumur`` package, which ``make model`` does not install. In the last run of the AMU's two models
-(``make model MODELS="amu_pipeline amu_protocol"``, 4 threads on a machine shared with a layout run)
-both finished with no error: the protocol model with 2,850,176 states in 56 s and the pipeline model
-with 327,834 states in 165 s, inside the
-five-minute limit. The pipeline model gives up a snooped line in the cycle after its answer, as the RTL does from
-the snoop tracker's SENT phase, lets a fast-path hit take E1 from an op in P2 that is not firm, with at
-most 7 yields in a row for an op of its own line, and sends an eviction a cycle after its line turns
-Evicting, from the eviction request register. It leaves out input values that change nothing and
-keeps one state of each pair that differs only by a shift of values and sequence numbers. Deliberate
-bugs applied to scratch copies were reported: in the release, in the yield (a forced op
-that yields, a yield while a snooped line waits for the pick, a P2 op replaced after a yield) and in
-the eviction register (a snoop in the send cycle that finds the line not yet Evicting, and an eviction
-taken in the lookup cycle of its line's snoop). Neither model covers the sync engine or power control.
+``rumur`` package, which ``make model`` does not install. Both AMU models finished with no error inside
+the five-minute limit, with 4 threads on a machine shared with a layout run: the protocol model with
+2,850,176 states in 56 s (``make model MODELS="amu_pipeline amu_protocol"`` on the tree before) and the
+pipeline model with 343,776 states in 212 s (``make model MODELS=amu_pipeline`` on this tree). The
+pipeline model has the snoop's lookup and classify in cycles of their own, forces from the op that
+issues in the classify cycle, lets a fast-path hit take E1 from an op in P2 that is not firm, with at
+most 7 yields in a row and one yield while on a snoop's path, and keeps P2's op and its counts under
+the snoop hold. It gives up a snooped line in the cycle after its answer, as the RTL does from the
+snoop tracker's SENT phase, and sends an eviction a cycle after its line turns Evicting, from the
+eviction request register. Its own snoop bound is 18 cycles, with one competing line. It leaves out
+input values that change nothing, keeps one state of each pair that differs only by a shift of values
+and sequence numbers, and lets another line's release-read hold fall only in the classify cycle of its
+snoop. Deliberate bugs applied to scratch copies were reported: in the release, in the yield (a
+forced op that yields, a yield while a snooped line waits for the pick, a P2 op replaced after a
+yield, an op on a snoop's path that yields twice), in the classify's force (P2's op taken as issued)
+and in the eviction register. Neither model covers the sync engine or power control.
 The section Reductions of *Protocol models* gives the details, and what the pipeline model leaves out.
 
 Layout
@@ -606,7 +609,7 @@ build are listed there.
    * - cases seen only in part
      - ``request_no_credit`` cannot see at the ports whether the ingress FIFO has a free entry, except in the link-up cycle and in a drained unit. ``side_chain_meets_p2``, ``hit_run_behind_table_op`` and ``snoop_before_stale_writeback`` infer P2 and the evictor's choice from response and port timing, since they see only the ports. ``snoop_meets_eviction_placed`` starts every round from a reset unit with freshly filled lines, so it does not see an eviction among traffic to other lines, and in none of its rounds is an op performed before the release. In ``snoop_before_stale_writeback`` the competing requester's write always came before the stale WriteBack was dropped, and only the word it writes tells a refetch from a stale copy. The forward-progress count's boundary is pinned by ``snoop_progress_boundary``'s own count from the ports. The reference model's check alone does not see its count moved a cycle, because the unit returns no request credit three cycles after a snoop. ``snoop_during_drain`` and ``snoop_grantack_contention`` check the 30-cycle bound and nothing tighter, since the specification states nothing tighter. With a SnpResp held back for queued GrantAcks, or for victim reads, in a copy of the RTL, the test aimed at that case failed on the default build and passed on the small build against the 25-cycle bound stated before hits could take E1 from a snoop's ops, because on the small build at most 4 GrantAcks queue and victim reads are too sparse to push an answer past it. It was not repeated against 30 cycles. The return of the request credits after link-up is checked only in ``reset_first_cycle``
    * - pipeline model blind spots
-     - the pipeline model cannot see the forwarding priority among E3, E4 and E5, nor the rule that no op yields in a snoop's lookup or classify cycle, and it catches a P2 op lost after a yield only through a cover that is then not hit. It takes no eviction in any snoop lookup cycle, where the RTL can evict another line, and of the holds on a SnpResp it models only one competing read grant. These rest on the testbench's forwarding and snoop tests and on the ``FirmNotYielded``, ``YieldKeepsP2`` and ``SnoopDataBehindResp`` assertions
+     - the pipeline model cannot see the forwarding priority among E3, E4 and E5, nor the tracker's rule that takes P2's op as one that may issue in the classify cycle, since it answers from the cycle after the close at the earliest. Another line's release-read hold falls only in the classify cycle of its snoop, because a hold in any cycle took 460 s, past the limit (it passed with a bound of 19). It catches a P2 op lost after a yield only through a cover that is then not hit. It takes no eviction in any snoop lookup cycle, where the RTL can evict another line, and of the holds on a SnpResp it models only one competing read grant. These rest on the testbench's forwarding and snoop tests and on the ``FirmNotYielded``, ``YieldKeepsP2`` and ``SnoopDataBehindResp`` assertions
    * - drain of a few idle lines
      - the evictor's sweep gives back about one line per 32 cycles when few lines are held (``drain_idle_lines``). No drain time is specified
    * - mutants

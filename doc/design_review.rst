@@ -27,9 +27,9 @@ a build that contains it.
 Rows that name the protocol or pipeline model rely on ``make model``. In its
 last run neither model found an error, and both finished inside the
 five-minute limit of the target, the protocol model with 2,850,176 states in
-56 s and the pipeline model with 327,834 states in 165 s, with the yield of
-an op in P2 to a hit, the fill heads that yield and the snoop's own CAM port
-modelled.
+56 s and the pipeline model with 343,776 states in 212 s, with the yield of
+an op in P2 to a hit, the fill heads that yield, the snoop's own CAM port,
+its classify cycle and the one yield on a snoop's path modelled.
 
 .. list-table::
    :header-rows: 1
