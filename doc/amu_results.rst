@@ -427,10 +427,11 @@ missing report or a line it does not understand. Cells after layout include buff
 leave out tap and filler cells.
 
 Figures from ``make pnr`` (run as ``make pnr-unit UNIT=name`` for each unit, one at a time, then
-``scripts/pnr_report.py`` over the units laid out). The always-on block, the ingress, the sync engine,
-the line directory and the coherent requester were laid out from this tree's RTL, config and SDC. The
-datapath block and the request table rows are from the run before, whose RTL, config and constraints
-for those two units this tree leaves as they were.
+``scripts/pnr_report.py`` over the units laid out). Every unit was laid out again for this tree. The line
+directory, the coherent requester, the always-on block, the ingress and the sync engine were laid out
+from this tree's RTL, config and SDC. The datapath block and the request table were laid out from the
+tree before the yield rule change, whose RTL, config and constraints for those two units this tree
+leaves as they were.
 
 .. list-table::
    :header-rows: 1
@@ -459,7 +460,7 @@ for those two units this tree leaves as they were.
      - 27.9 / 0.0
      - 3,714
      - 31.6
-     - 6.6
+     - 6.7
      - pass
    * - always_on
      - 3,374
@@ -498,7 +499,7 @@ for those two units this tree leaves as they were.
      - 38.3 / 0.0
      - 1,921
      - 41.7
-     - 5.2
+     - 4.9
      - pass
    * - sync
      - 1,833
@@ -514,16 +515,16 @@ for those two units this tree leaves as they were.
      - 1.9
      - pass
    * - line_dir
-     - 11,686
-     - 13,002 + 0
-     - 13,279 of 13,279
+     - 11,711
+     - 13,023 + 0
+     - 13,304 of 13,304
      - 0
-     - 66.9 / 0.0
-     - 67.0 / 0.0
-     - 705.9 / 0.0
-     - 28.6 / 0.0
-     - 1,671
-     - 43.5
+     - 55.8 / 0.0
+     - 66.1 / 0.0
+     - 699.5 / 0.0
+     - 27.4 / 0.0
+     - 1,670
+     - 43.3
      - 5.0
      - pass
    * - coh_req
@@ -537,7 +538,7 @@ for those two units this tree leaves as they were.
      - 13.3 / 0.0
      - 3,031
      - 50.1
-     - 6.8
+     - 6.7
      - pass
 
 
