@@ -8,20 +8,21 @@ Continuous integration
 
 ``.ci/run`` runs the test command over both blocks and the system test. One
 run on a clean clone of this tree's RTL and tests with an empty HOME, on
-eight cores shared with a layout on four of them, a full-size synthesis and
-the gate-level run, passed in 38 min 56 s. It ran lint and elab of the six
-builds, 220 AMU test runs (218 passed, and ``hit_run_beside_fill`` failed on
-its two builds as a known issue), 100 home node runs (98 passed, 2 known
-issues), 5 system test runs (all passed), coverage as below, formal in 576 s,
-and 61 mutant rows, of which 52 were caught, 6 proved equivalent, 2 waived
-and 1 a known issue. The tree then took only documents and the regenerated
-flop counts of the testbench, after which ``idle_power`` was run again.
+eight cores shared with the end of a layout on four of them, passed in
+23 min 35 s. It ran lint and elab of the six builds, 226 AMU test runs (222
+passed, and ``hit_run_beside_fill`` on its two builds, ``hit_beside_snoop_table``
+on the base build and ``hit_pair_beside_snoop`` on the base build failed as
+known issues), 100 home node runs (98 passed, 2 known issues), 5 system test
+runs (all passed), coverage as below, formal in 497 s, and 61 mutant rows,
+of which 52 were caught, 6 proved equivalent, 2 waived and 1 a known issue.
+Only documents changed after it.
 
 No run on two cores was made of this tree, and its processor time was not
-measured. That of the tree before it, spread over two cores, came to about
+measured. That of the release tree, spread over two cores, came to about
 105 minutes, over the 100 minutes that a two-core machine must stay under,
-and this tree adds 16 AMU and 7 home node test runs, so the suite must be
-balanced against that before a landing on such a machine. The rest of this section gives the
+and this tree adds 22 AMU and 7 home node test runs and deeper snoop
+proofs, so the suite must be balanced against that before a landing on such
+a machine. The rest of this section gives the
 runs of the AMU's release tree.
 
 ``.ci/run`` installs what it needs and runs the test command on a clean clone with an empty HOME.
@@ -140,7 +141,7 @@ not for each source line.
      - 100 % (672 of 672)
    * - cover points of the test plan and the RTL
      - every one hit
-     - 140 of 140
+     - 143 of 143
 
 
 Every unit is at 100 % of its line and branch points. The last branch to be hit, a register read of a
@@ -174,7 +175,7 @@ Every check of the release, on this tree:
      - pass
    * - ``make coverage``
      - 90 % of lines and branches of ``rtl/``, every cover point
-     - 100 %, 100 %, 140 of 140
+     - 100 %, 100 %, 143 of 143
    * - ``make formal``
      - the four port properties at small sizes
      - 9 bounded tasks pass

@@ -52,7 +52,7 @@ fail as known issues, and the misses stand in the known issues with their figure
 | distinct cold lines, home at 60 cycles | 0.5 per cycle | 0.519 | `make test` |
 | clock enables with no traffic | under 5 % of flop-cycles | 1.030 % | `make test` |
 | snoop to answer | the stated 30 cycles | 18 worst | `make test` |
-| line and branch coverage of the AMU's RTL | 90 % | 100 % and 100 %, 140 of 140 cover points | `make coverage` |
+| line and branch coverage of the AMU's RTL | 90 % | 100 % and 100 %, 143 of 143 cover points | `make coverage` |
 | port properties, bounded proofs | pass | 9 tasks pass | `make formal` |
 | deliberate test bugs | caught or proved equivalent | 28 caught, 3 equivalent, none waived | `make mutants` |
 | clock, full size before placement | 533 MHz, 94 ps kept | worst +117.9 ps | `make synth` |
@@ -167,6 +167,6 @@ The full list, with figures, is in the two results documents. In short:
   waits for that way's transaction even when another way's line is free
   (`hn_model_wake_in_end_cycle`, `hn_model_victim_in_h1_retried`); one mutant row (H09) is not proved
   equivalent; coverage, proofs, layout and the gate-level run are not done.
-- CI: 38 min 56 s on eight cores shared with a layout; no two-core run was made, and the tree before
-  this one needed about 105 minutes of processor time on two cores, over the 100 minutes such a
+- CI: 23 min 35 s on eight cores shared with a layout; no two-core run was made, and the release tree
+  needed about 105 minutes of processor time on two cores, over the 100 minutes such a
   machine must stay under.
