@@ -8,20 +8,21 @@ Continuous integration
 
 ``.ci/run`` runs the test command over both blocks and the system test. One
 run on a clean clone of this tree's RTL and tests with an empty HOME, on
-eight cores shared with a layout on four of them, a full-size synthesis and
-the gate-level run, passed in 38 min 56 s. It ran lint and elab of the six
-builds, 220 AMU test runs (218 passed, and ``hit_run_beside_fill`` failed on
-its two builds as a known issue), 100 home node runs (98 passed, 2 known
-issues), 5 system test runs (all passed), coverage as below, formal in 576 s,
-and 61 mutant rows, of which 52 were caught, 6 proved equivalent, 2 waived
-and 1 a known issue. The tree then took only documents and the regenerated
-flop counts of the testbench, after which ``idle_power`` was run again.
+eight cores shared with the end of a layout on four of them, passed in
+23 min 35 s. It ran lint and elab of the six builds, 226 AMU test runs (222
+passed, and ``hit_run_beside_fill`` on its two builds, ``hit_beside_snoop_table``
+on the base build and ``hit_pair_beside_snoop`` on the base build failed as
+known issues), 100 home node runs (98 passed, 2 known issues), 5 system test
+runs (all passed), coverage as below, formal in 497 s, and 61 mutant rows,
+of which 52 were caught, 6 proved equivalent, 2 waived and 1 a known issue.
+Only documents changed after it.
 
 No run on two cores was made of this tree, and its processor time was not
-measured. That of the tree before it, spread over two cores, came to about
+measured. That of the release tree, spread over two cores, came to about
 105 minutes, over the 100 minutes that a two-core machine must stay under,
-and this tree adds 16 AMU and 7 home node test runs, so the suite must be
-balanced against that before a landing on such a machine. The rest of this section gives the
+and this tree adds 22 AMU and 7 home node test runs and deeper snoop
+proofs, so the suite must be balanced against that before a landing on such
+a machine. The rest of this section gives the
 runs of the AMU's release tree.
 
 ``.ci/run`` installs what it needs and runs the test command on a clean clone with an empty HOME.
@@ -75,6 +76,14 @@ Figures from ``make test``, default build, home latency 60 cycles.
      - at most 6 cycles
      - 6 cycles at every offset from 4 cycles before a Grant to 4 after, and from 3 cycles before a Snoop to 8 after
      - ``hit_beside_fill``, ``hit_beside_snoop``
+   * - line-store hit beside a snoop while 12 table ops issue, on another line or on the snooped line, at every offset from 3 cycles before the Snoop to 8 after, for 12 or more Snoop placements
+     - at most 6 cycles
+     - 6 cycles with FP adds issuing (default build) and with an ADD chain on the snooped line (base build). With an ADD chain on another line (base build) 9 of 228 hits took 9 cycles, each in the snoop hold cycle (missed, see the known issues)
+     - ``hit_beside_snoop_table``, ``hit_beside_snooped_table``
+   * - line-store hit, two on consecutive cycles beside a snoop while 12 table ops issue on the snooped line
+     - at most 6 cycles
+     - 6 cycles on the default build. On the base build 2 of 456 hits took 9 cycles, each the second hit meeting the forced op or the pick of the snooped line after its one yield (missed, see the known issues)
+     - ``hit_pair_beside_snoop``
    * - line-store hit, in a run of 12 hits on consecutive cycles around a Grant whose line has 6 ops waiting
      - at most 6 cycles
      - 11 cycles worst, 5 of 216 hits late (missed, see the known issues)
@@ -108,8 +117,8 @@ Figures from ``make test``, default build, home latency 60 cycles.
      - 1.030 % with nothing held, and the same with 96 waits parked on 32 keys and 48 lines held
      - ``idle_power``
    * - snoop answered, snoop to answer on the ports
-     - the stated 25 cycles
-     - 17 cycles worst in a random snoop stream, 18 with four snoops and eight fills competing, 17 against queued GrantAcks, 12 during a drain, 9 in an eviction stream, 12 with dirty snoops arriving behind a clean one
+     - the stated 30 cycles
+     - 18 cycles worst in a random snoop stream, 18 with four snoops and eight fills competing, 17 against queued GrantAcks, 12 during a drain, 9 in an eviction stream, 12 with dirty snoops arriving behind a clean one
      - ``snoop_bound``, ``close_snoop_contended``, ``snoop_grantack_contention``, ``snoop_during_drain``, ``snoop_answer_order``, ``snoop_progress_boundary``, ``snoop_meets_eviction_placed``
 
 
@@ -132,7 +141,7 @@ not for each source line.
      - 100 % (672 of 672)
    * - cover points of the test plan and the RTL
      - every one hit
-     - 140 of 140
+     - 143 of 143
 
 
 Every unit is at 100 % of its line and branch points. The last branch to be hit, a register read of a
@@ -141,11 +150,11 @@ barrier number past BARRIERS, is reached since the small build has 16 barriers.
 ``make formal`` proves, on the least build (8 lines, 8 entries, 2 fetch slots, 2 writeback ids, 2 fill
 buffers, 2 barriers, 2 keys, both features on), that no response is lost or duplicated (depth 16), that
 same-source, same-address order holds (depth 30), that the home sees no line given back or changed that
-it did not grant (depth 30), and that a snoop to a Filling line (depth 40) or a held line (depth 46) is
-answered within 25 cycles. Each is a bounded proof, and ``doc/formal.rst`` gives why each depth reaches
-the case and what the proofs leave out. Each task is a sby run of its own with a time-out of
-1,800 s. In the CI run held to two cores the target took 814 s, and its longest task (``snoop_held``)
-385 s, under half its time-out. The same four properties run as concurrent assertions in every top-level test.
+it did not grant (depth 30), and that a snoop to a Filling line (depth 45) or a held line (depth 51) is
+answered within 30 cycles. Each is a bounded proof, and Tresco-AMU formal verification gives why each
+depth reaches the case and what the proofs leave out. Each task is a sby run of its own with a time-out
+of 1,800 s. On eight cores shared with a layout the target took 626 s, and its longest task
+(``snoop_held``) 405 s. It was not run on two cores at these depths. The same four properties run as concurrent assertions in every top-level test.
 
 Every check of the release, on this tree:
 
@@ -166,7 +175,7 @@ Every check of the release, on this tree:
      - pass
    * - ``make coverage``
      - 90 % of lines and branches of ``rtl/``, every cover point
-     - 100 %, 100 %, 140 of 140
+     - 100 %, 100 %, 143 of 143
    * - ``make formal``
      - the four port properties at small sizes
      - 9 bounded tasks pass
@@ -175,7 +184,7 @@ Every check of the release, on this tree:
      - 28 caught, 3 proved equivalent, none waived
    * - ``make synth``
      - no negative setup slack at full size, and 94 ps kept at every endpoint
-     - worst +139.6 ps
+     - worst +117.9 ps
    * - ``make pnr``
      - every unit routed with no DRC violation and no negative setup or hold slack at WC and BC
      - 7 of 7 blocks pass
@@ -191,10 +200,10 @@ Synthesis
 ---------
 
 ``make synth`` (ASAP7, default sizes, FP_EN and SYNC_EN 1, hierarchical synthesis, slow corner, before
-placement and with ideal clocks) gives 322,608 cells and 28 register-file macros. Flops are counted
+placement and with ideal clocks) gives 322,444 cells and 28 register-file macros. Flops are counted
 from the Yosys elaboration by ``scripts/flop_count.py``, with the RAM macros left out. We keep 94 ps (5 %
 of the period) of setup slack at every endpoint as the allowance for clock skew and wire delay, since
-the full-size design is not laid out here. Every endpoint keeps it, the worst at +139.6 ps.
+the full-size design is not laid out here. Every endpoint keeps it, the worst at +117.9 ps.
 
 .. list-table::
    :header-rows: 1
@@ -208,11 +217,11 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - worst path, start to end
    * - line directory, chains and snoop trackers
      - ``u_line_dir``
-     - 202,040
+     - 202,531
      - 4
-     - 19,526
-     - 288.6
-     - ``u_snoop`` tracker phase to a line state flop
+     - 19,527
+     - 308.7
+     - FP add hazard slot register to a round-robin position of the issue pick
    * - sync engine
      - ``g_sync``
      - 35,592
@@ -222,17 +231,17 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - ``u_exec`` monitor event register to a keyed-line flag
    * - request table and responses
      - ``u_req_table``
-     - 30,621
+     - 29,966
      - 5
      - 4,248
-     - 582.7
-     - ``u_line_dir`` snoop tracker phase to the E1 entry register
+     - 621.8
+     - ``u_line_dir`` I2 slot to the lane mask of an entry
    * - coherent requester
      - ``u_coh_req``
      - 28,797
      - 3
      - 8,701
-     - 209.2
+     - 187.6
      - ``u_line_dir`` snoop tracker phase to the GrantAck queue count
    * - execute pipeline and FP adder
      - ``u_exec``
@@ -246,14 +255,14 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - 8,491
      - 0
      - 1,403
-     - 728.7
+     - 720.1
      - ``u_line_dir`` I2 slot to an ingress FIFO entry
    * - ports (always on)
      - ``u_ports``
      - 2,454
      - 0
      - 316
-     - 139.6
+     - 117.9
      - ``u_line_dir`` snoop tracker phase to the SRSP credit counter
    * - line store
      - ``u_line_store``
@@ -281,7 +290,7 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - 48
      - 0
      - 48
-     - 1094.5
+     - 1095.5
      - ``u_req_table`` parked-wait count to a quiet counter
    * - APB port (always on)
      - ``u_apb_port``
@@ -299,9 +308,9 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - its own release flop
    * - total
      -
-     - 322,608
+     - 322,444
      - 28
-     - 39,029
+     - 39,030
      -
      -
 
@@ -323,25 +332,28 @@ Protocol models
 ---------------
 
 ``make model`` runs both rumur models and prints each one's states and run time. It needs Debian's
-``rumur`` package, which ``make model`` does not install. In the last run of the AMU's two models
-(``make model MODELS="amu_pipeline amu_protocol"``, 4 threads on a machine shared with a layout run)
-both finished with no error: the protocol model with 2,850,176 states in 56 s and the pipeline model
-with 327,834 states in 165 s, inside the
-five-minute limit. The pipeline model gives up a snooped line in the cycle after its answer, as the RTL does from
-the snoop tracker's SENT phase, lets a fast-path hit take E1 from an op in P2 that is not firm, with at
-most 7 yields in a row for an op of its own line, and sends an eviction a cycle after its line turns
-Evicting, from the eviction request register. It leaves out input values that change nothing and
-keeps one state of each pair that differs only by a shift of values and sequence numbers. Deliberate
-bugs applied to scratch copies were reported: in the release, in the yield (a forced op
-that yields, a yield while a snooped line waits for the pick, a P2 op replaced after a yield) and in
-the eviction register (a snoop in the send cycle that finds the line not yet Evicting, and an eviction
-taken in the lookup cycle of its line's snoop). Neither model covers the sync engine or power control.
+``rumur`` package, which ``make model`` does not install. Both AMU models finished with no error inside
+the five-minute limit, with 4 threads on a machine shared with a layout run: the protocol model with
+2,850,176 states in 56 s (``make model MODELS="amu_pipeline amu_protocol"`` on the tree before) and the
+pipeline model with 343,776 states in 212 s (``make model MODELS=amu_pipeline`` on this tree). The
+pipeline model has the snoop's lookup and classify in cycles of their own, forces from the op that
+issues in the classify cycle, lets a fast-path hit take E1 from an op in P2 that is not firm, with at
+most 7 yields in a row and one yield while on a snoop's path, and keeps P2's op and its counts under
+the snoop hold. It gives up a snooped line in the cycle after its answer, as the RTL does from the
+snoop tracker's SENT phase, and sends an eviction a cycle after its line turns Evicting, from the
+eviction request register. Its own snoop bound is 18 cycles, with one competing line. It leaves out
+input values that change nothing, keeps one state of each pair that differs only by a shift of values
+and sequence numbers, and lets another line's release-read hold fall only in the classify cycle of its
+snoop. Deliberate bugs applied to scratch copies were reported: in the release, in the yield (a
+forced op that yields, a yield while a snooped line waits for the pick, a P2 op replaced after a
+yield, an op on a snoop's path that yields twice), in the classify's force (P2's op taken as issued)
+and in the eviction register. Neither model covers the sync engine or power control.
 The section Reductions of *Protocol models* gives the details, and what the pipeline model leaves out.
 
 Layout
 ------
 
-Even at its least sizes the whole top level synthesizes to 58,375 cells (``make gls``, flat), past the
+Even at its least sizes the whole top level synthesizes to 58,736 cells (``make gls``, flat), past the
 40,000 that the flow lays out in one piece on these machines. The execute datapath, the 8-entry ingress
 FIFO, the request table's small arrays (kept in flops below 4,096 bits) and the 561-bit flit registers
 do not shrink with the sizes. ``make pnr`` therefore lays out each unit on its own, from the same ``syn/config.mk`` and
@@ -416,10 +428,11 @@ missing report or a line it does not understand. Cells after layout include buff
 leave out tap and filler cells.
 
 Figures from ``make pnr`` (run as ``make pnr-unit UNIT=name`` for each unit, one at a time, then
-``scripts/pnr_report.py`` over the units laid out). The always-on block, the ingress, the sync engine,
-the line directory and the coherent requester were laid out from this tree's RTL, config and SDC. The
-datapath block and the request table rows are from the run before, whose RTL, config and constraints
-for those two units this tree leaves as they were.
+``scripts/pnr_report.py`` over the units laid out). Every unit was laid out again for this tree. The line
+directory, the coherent requester, the always-on block, the ingress and the sync engine were laid out
+from this tree's RTL, config and SDC. The datapath block and the request table were laid out from the
+tree before the yield rule change, whose RTL, config and constraints for those two units this tree
+leaves as they were.
 
 .. list-table::
    :header-rows: 1
@@ -448,7 +461,7 @@ for those two units this tree leaves as they were.
      - 27.9 / 0.0
      - 3,714
      - 31.6
-     - 6.6
+     - 6.7
      - pass
    * - always_on
      - 3,374
@@ -487,7 +500,7 @@ for those two units this tree leaves as they were.
      - 38.3 / 0.0
      - 1,921
      - 41.7
-     - 5.2
+     - 4.9
      - pass
    * - sync
      - 1,833
@@ -503,16 +516,16 @@ for those two units this tree leaves as they were.
      - 1.9
      - pass
    * - line_dir
-     - 11,686
-     - 13,002 + 0
-     - 13,279 of 13,279
+     - 11,711
+     - 13,023 + 0
+     - 13,304 of 13,304
      - 0
-     - 66.9 / 0.0
-     - 67.0 / 0.0
-     - 705.9 / 0.0
-     - 28.6 / 0.0
-     - 1,671
-     - 43.5
+     - 55.8 / 0.0
+     - 66.1 / 0.0
+     - 699.5 / 0.0
+     - 27.4 / 0.0
+     - 1,670
+     - 43.3
      - 5.0
      - pass
    * - coh_req
@@ -526,7 +539,7 @@ for those two units this tree leaves as they were.
      - 13.3 / 0.0
      - 3,031
      - 50.1
-     - 6.8
+     - 6.7
      - pass
 
 
@@ -568,7 +581,7 @@ Icarus cannot read the RTL (it does not take ``inside``). Neither target runs in
    * - target
      - result
    * - ``make gls``
-     - pass on the netlist of the current RTL (58,375 cells): 33 requests in 377 cycles, every control output known from the first cycle after reset and low in reset
+     - pass on the netlist of the current RTL (58,736 cells): 33 requests in 377 cycles, every control output known from the first cycle after reset and low in reset
    * - ``make gls-rtl``
      - pass on the current RTL: the same 33 requests in 377 cycles, on random initial state (seed 1)
 
@@ -577,7 +590,8 @@ Known issues
 ------------
 
 Tests listed in ``dv/known_issues.list`` run in every ``make test`` and are reported, but do not fail it.
-Of the AMU's tests, ``hit_run_beside_fill`` is listed there.
+Of the AMU's tests, ``hit_run_beside_fill``, ``hit_pair_beside_snoop`` and ``hit_beside_snoop_table`` on the base
+build are listed there.
 
 .. list-table::
    :header-rows: 1
@@ -585,19 +599,19 @@ Of the AMU's tests, ``hit_run_beside_fill`` is listed there.
    * - item
      - reason
    * - layout
-     - the whole top level is 58,375 cells at its least sizes (``make gls``), so ``make pnr`` lays it out unit by unit, and every unit passes. The glue of ``amu_top`` (clock gates, the drain register and the unit enables) is not laid out, and a unit's inputs are timed against the SDC's port delays and the inner-unit rule, not against its real neighbours. The line store alone missed hold after two attempts and is laid out only with the execute unit
+     - the whole top level is 58,736 cells at its least sizes (``make gls``), so ``make pnr`` lays it out unit by unit, and every unit passes. The glue of ``amu_top`` (clock gates, the drain register and the unit enables) is not laid out, and a unit's inputs are timed against the SDC's port delays and the inner-unit rule, not against its real neighbours. The line store alone missed hold after two attempts and is laid out only with the execute unit
    * - sync engine area
      - 35,592 cells in ``make synth`` (35,654 alone, ``make synth-sync``), against a target of 20,000. The 64 barrier records stay in flops with two read and two write ports, because the op in E2 reads and writes its record in one cycle. The design notes say what moving them to a register file needs
    * - line directory area
-     - 202,040 cells in ``make synth``. The tag CAM alone is about 97,000, with its second search port for the snoop lookup, and the line records most of the rest, since a fully associative search of 256 lines keeps them in flops
-   * - snoop bound of 25 cycles
+     - 202,531 cells in ``make synth``. The tag CAM alone is about 97,000, with its second search port for the snoop lookup, and the line records most of the rest, since a fully associative search of 256 lines keeps them in flops
+   * - snoop bound of 30 cycles
      - derived in the design notes from the answers ahead of a snoop, and proved only for the snoop windows that fit the formal depths, where two snoops are never outstanding together. The tests saw 18 at most
    * - hit latency behind table ops
-     - a hit takes E1 from a table op in P2, but an op that has given way to 7 hits in a row keeps it, as do forced ops, side-chain ops, the fill head of a line a snoop has closed, a pick with a snooped line waiting, a snoop's lookup cycle and, for an op of the snooped line, its classify cycle. A hit that meets such an op joins its chain. ``hit_run_beside_fill`` (a run of 12 hits around a Grant whose line has 6 ops waiting) misses with 11 cycles worst, 5 of its 216 hits late, and is listed in ``dv/known_issues.list``. In ``hit_run_behind_table_op`` the first 7 hits of a run on consecutive cycles answer in 6 cycles and the 8th to 12th in 9 to 13. A hit in a Snoop's cycle that meets an op of the snooped line in P2 takes 9. A single-issue pipeline cannot serve every hit of a run longer than the yield limit in 6 cycles and still issue the table op, and the design notes give the rule and the alternatives rejected
+     - a hit takes E1 from a table op in P2, but an op that has given way to 7 hits in a row keeps it, as do side-chain ops, and so does an op on a snoop's path (the forced op, the fill head of a line a snoop has closed, any op while a snooped line waits for its pick) once it has given way to one fast-path op. A hit that meets such an op joins its chain, and so does a hit in the snoop hold cycle. ``hit_run_beside_fill`` (a run of 12 hits around a Grant whose line has 6 ops waiting) misses with 11 cycles worst, 5 of its 216 hits late. In ``hit_run_behind_table_op`` the first 7 hits of a run on consecutive cycles answer in 6 cycles and the 8th to 12th in 9 to 13. In ``hit_pair_beside_snoop`` on the base build 2 of 456 hits, each the second of a pair, took 9 cycles. In ``hit_beside_snoop_table`` on the base build 9 of 228 hits took 9 cycles, each reaching I2 in the snoop hold cycle, when a dirty snooped line's release read needs the read port that an ADD chain of another line takes every cycle. A single-issue pipeline with one line-store read port cannot serve every such hit in 6 cycles and still issue the table op and keep the snoop bound, and the design notes give the rules and the alternatives rejected
    * - cases seen only in part
-     - ``request_no_credit`` cannot see at the ports whether the ingress FIFO has a free entry, except in the link-up cycle and in a drained unit. ``side_chain_meets_p2``, ``hit_run_behind_table_op`` and ``snoop_before_stale_writeback`` infer P2 and the evictor's choice from response and port timing, since they see only the ports. ``snoop_meets_eviction_placed`` starts every round from a reset unit with freshly filled lines, so it does not see an eviction among traffic to other lines, and in none of its rounds is an op performed before the release. In ``snoop_before_stale_writeback`` the competing requester's write always came before the stale WriteBack was dropped, and only the word it writes tells a refetch from a stale copy. The forward-progress count's boundary is pinned by ``snoop_progress_boundary``'s own count from the ports. The reference model's check alone does not see its count moved a cycle, because the unit returns no request credit three cycles after a snoop. ``snoop_during_drain`` and ``snoop_grantack_contention`` check the 25-cycle bound and nothing tighter, since the specification states nothing tighter. With a SnpResp held back for queued GrantAcks, or for victim reads, in a copy of the RTL, the test aimed at that case fails on the default build and passes on the small build, where at most 4 GrantAcks queue and victim reads are too sparse to push an answer past 25 cycles. The return of the request credits after link-up is checked only in ``reset_first_cycle``
+     - ``request_no_credit`` cannot see at the ports whether the ingress FIFO has a free entry, except in the link-up cycle and in a drained unit. ``side_chain_meets_p2``, ``hit_run_behind_table_op`` and ``snoop_before_stale_writeback`` infer P2 and the evictor's choice from response and port timing, since they see only the ports. ``snoop_meets_eviction_placed`` starts every round from a reset unit with freshly filled lines, so it does not see an eviction among traffic to other lines, and in none of its rounds is an op performed before the release. In ``snoop_before_stale_writeback`` the competing requester's write always came before the stale WriteBack was dropped, and only the word it writes tells a refetch from a stale copy. The forward-progress count's boundary is pinned by ``snoop_progress_boundary``'s own count from the ports. The reference model's check alone does not see its count moved a cycle, because the unit returns no request credit three cycles after a snoop. ``snoop_during_drain`` and ``snoop_grantack_contention`` check the 30-cycle bound and nothing tighter, since the specification states nothing tighter. With a SnpResp held back for queued GrantAcks, or for victim reads, in a copy of the RTL, the test aimed at that case failed on the default build and passed on the small build against the 25-cycle bound stated before hits could take E1 from a snoop's ops, because on the small build at most 4 GrantAcks queue and victim reads are too sparse to push an answer past it. It was not repeated against 30 cycles. The return of the request credits after link-up is checked only in ``reset_first_cycle``
    * - pipeline model blind spots
-     - the pipeline model cannot see the forwarding priority among E3, E4 and E5, nor the rule that no op yields in a snoop's lookup or classify cycle, and it catches a P2 op lost after a yield only through a cover that is then not hit. It takes no eviction in any snoop lookup cycle, where the RTL can evict another line, and of the holds on a SnpResp it models only one competing read grant. These rest on the testbench's forwarding and snoop tests and on the ``FirmNotYielded``, ``YieldKeepsP2`` and ``SnoopDataBehindResp`` assertions
+     - the pipeline model cannot see the forwarding priority among E3, E4 and E5, nor the tracker's rule that takes P2's op as one that may issue in the classify cycle, since it answers from the cycle after the close at the earliest. Another line's release-read hold falls only in the classify cycle of its snoop, because a hold in any cycle took 460 s, past the limit (it passed with a bound of 19). It catches a P2 op lost after a yield only through a cover that is then not hit. It takes no eviction in any snoop lookup cycle, where the RTL can evict another line, and of the holds on a SnpResp it models only one competing read grant. These rest on the testbench's forwarding and snoop tests and on the ``FirmNotYielded``, ``YieldKeepsP2`` and ``SnoopDataBehindResp`` assertions
    * - drain of a few idle lines
      - the evictor's sweep gives back about one line per 32 cycles when few lines are held (``drain_idle_lines``). No drain time is specified
    * - mutants

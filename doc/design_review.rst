@@ -13,9 +13,11 @@ DR36 to DR40 were found in the closure work for the release. DR41 was found
 by a test, and HY1 to HY3 in the review of its fix before the RTL. DR42 to
 DR44 were found by synthesis with a margin kept for layout, and RA1, RB1 and
 RB2 in the review of the credit return and of the DR38 fix before their
-RTL. DR45 to DR47 were found after the release, and HF1 to HF3 in the review
-of the DR46 fix before its RTL. D1 to D5 are places where the design departs
-from the architecture those cases were found against.
+RTL. DR45 to DR48 were found after the release, HF1 to HF3 in the review
+of the DR46 fix before its RTL, and RV1 to RV7 in the review of the DR48
+fix before its RTL. DR49 was found by a test of that fix, and RF1 to RF3
+in a review of the DR49 fix after its RTL. D1 to D6 are places where the
+design departs from the architecture those cases were found against.
 
 Tests are top-level tests unless marked (unit). A test marked not written yet
 does not exist, and its rule is already in the Tresco-AMU interface
@@ -25,9 +27,9 @@ a build that contains it.
 Rows that name the protocol or pipeline model rely on ``make model``. In its
 last run neither model found an error, and both finished inside the
 five-minute limit of the target, the protocol model with 2,850,176 states in
-56 s and the pipeline model with 327,834 states in 165 s, with the yield of
-an op in P2 to a hit, the fill heads that yield and the snoop's own CAM port
-modelled.
+56 s and the pipeline model with 343,776 states in 212 s, with the yield of
+an op in P2 to a hit, the fill heads that yield, the snoop's own CAM port,
+its classify cycle and the one yield on a snoop's path modelled.
 
 .. list-table::
    :header-rows: 1
@@ -606,7 +608,7 @@ modelled.
      - ``cold_line_stream`` reports the drop count where no hits run.
    * - D4
      - The architecture lays out the whole top level at reduced sizes. At
-       the least legal sizes the top level still synthesizes to 58,375
+       the least legal sizes the top level still synthesizes to 58,736
        cells flat, over the 40,000 the flow takes in one piece, because the
        execute datapath, the ingress FIFO, the flit registers and the
        table's arrays do not scale with the size parameters.
@@ -632,6 +634,15 @@ modelled.
      - A fast-path request takes E1 from a P2 op that is not firm, and P2
        keeps that op for the next cycle, as DR41 gives.
      - As for DR41.
+   * - D6
+     - The architecture lets the forced op of a snooped line issue first, at
+       top priority, so a hit that meets it in P2 cannot answer within its
+       6 cycles (DR48).
+     - high
+     - The forced op, and every other op on a snoop's path, gives way to one
+       fast-path op. The stated snoop bound rises from 25 to 30 cycles,
+       within the architecture's 32.
+     - As for DR48.
    * - DR42
      - Found by ``make synth`` at full size. The request credit return
        followed the ingress pop in the same cycle, and the pop follows the
@@ -753,9 +764,9 @@ modelled.
      - medium
      - In the classify cycle only an op of the snooped line is firm,
        found by comparing P2's slot with the classify slot.
-     - ``hit_beside_snoop`` (6 cycles at every offset). A hit in the
-       Snoop's cycle that meets an op of the snooped line in P2 still takes
-       9 (known issue).
+     - ``hit_beside_snoop`` (6 cycles at every offset). The op of the
+       snooped line was still firm in the classify cycle, which DR48
+       changes.
    * - HF2
      - Found in review of the DR46 fix before the RTL. The same-line compare
        of the snoop key with the ingress head fed ``dec_ready_o`` and cost
@@ -791,6 +802,121 @@ modelled.
        for them.
      - ``make pnr`` of the ingress, the sync engine, the coherent requester
        and the always-on block.
+   * - DR48
+     - Found after the release. A single hit whose I2 cycle was a snoop's
+       lookup cycle met the op in P2 firm, whatever lines the op and the
+       snoop were for, and joined its chain (9 cycles). So did a hit whose
+       I2 cycle was the classify cycle of the line of the op in P2, and one
+       that met the snooped line's forced op or the pick held for it.
+       Twelve FP adds issuing from the table on another line or on the
+       snooped line showed it.
+     - high
+     - The lookup cycle makes no op firm. The forced op, a closed fill head,
+       an op of the line being classified and any op while a snoop-first
+       bit is set give way to one fast-path op and are then firm. The
+       classify forces the line's op that stays in P2. The snoop bound is
+       30 cycles. DR49 refines the rule.
+     - ``hit_beside_snoop_table``, ``hit_beside_snooped_table``.
+       ``hit_pair_beside_snoop`` measures two hits on consecutive cycles.
+       Pipeline model. Assertion ``FirmNotYielded``.
+   * - DR49
+     - Found by ``hit_pair_beside_snoop`` on the first DR48 fix. A hit in a
+       snoop's lookup cycle took E1 from the op of the snooped line in P2,
+       and that yield counted against the one the op was allowed in the
+       classify cycle, so a second hit on the next cycle took 9 cycles.
+     - medium
+     - The classify cycle makes no op firm, and an op on a snoop's path
+       counts only the yields it made while on it. An op of the classified
+       line that gives way is forced and joins the path in the next cycle.
+     - ``hit_pair_beside_snoop`` (6 cycles on the default build). Assertion
+       ``FirmNotYielded``.
+   * - RF1
+     - Found in review of the DR49 fix, after its RTL. The formal snoop
+       proofs still had the depths of the 25-cycle bound, the same fault
+       as RV3.
+     - high
+     - As for RV3.
+     - ``make formal``.
+   * - RF2
+     - Found in review of the DR49 fix, after its RTL. The pipeline model
+       did not yet have the classify cycle, the force from the op that
+       issues or the yield counted on the path.
+     - medium
+     - The model follows the rules as for RV4.
+     - ``make model``.
+   * - RF3
+     - Found in review of the DR49 fix, after its RTL. The snoop bound
+       text said that an op of the snooped line kept in P2 through the
+       classify cycle is forced, which holds only with nothing of its line
+       in flight.
+     - low
+     - The text names the condition and the drop otherwise.
+     - ``snoop_races_hit``, ``snoop_forward_progress``.
+   * - RV1
+     - Found in review of the DR48 fix before the RTL. The notes forced
+       only an op of the classified line that gave way to a hit. With the
+       snoop hold in the classify cycle the op stays in P2 without a yield,
+       is not forced, and is dropped for the close in the next cycle, so
+       the line is released with none of its waiting ops done.
+     - high
+     - The classify forces the head whenever no op of the line is in flight
+       and none issues in its cycle, judged from the op that issues, so an
+       op kept in P2 by a yield or by the hold is forced.
+     - Pipeline model, with the hold in the classify cycle reachable.
+       Assertion ``ForceOnlyWhenExpected``, cover point
+       ``SnoopForcesYieldedOp``.
+   * - RV2
+     - Found in review of the DR48 fix before the RTL. The notes said both
+       that P2 drops its op under the snoop hold and that it keeps it, and
+       not whether a hold ends a run of yields. Under the dropping reading
+       a forced op dropped by three holds answers 33 cycles after its
+       Snoop.
+     - medium
+     - The notes say that P2 keeps its op and its yield count under the
+       hold, as the design does.
+     - Assertion ``YieldKeepsP2``. Pipeline model.
+   * - RV3
+     - Found in review of the DR48 fix before the RTL. The formal depths of
+       the snoop proofs were sized for a 25-cycle deadline, so at 30 cycles
+       they would check no Snoop and still pass. One sentence of the
+       specification still gave 25 cycles.
+     - medium
+     - The depths are raised to check the same Snoop cycles, and the
+       specification gives 30 cycles throughout.
+     - ``make formal`` (``snoop_fill``, ``snoop_held``).
+   * - RV4
+     - Found in review of the DR48 fix before the RTL. The pipeline model
+       kept the old firm rule and folded the classify into the lookup, so
+       it could not show what a yield in the classify cycle breaks.
+     - medium
+     - The model has a classify cycle of its own, the one-yield rule and a
+       hold that keeps P2 and its count.
+     - ``make model``.
+   * - RV5
+     - Found in review of the DR48 fix before the RTL. The notes said an op
+       on a snoop's path is firm only after a hit in the cycle before. The
+       yield can also go to a barrier op or decode error, or come before a
+       snoop hold, and a lone hit after it then takes 9 cycles.
+     - low
+     - The notes list both among the remaining misses.
+     - ``hit_pair_beside_snoop`` for the pair of hits. The barrier op and
+       the hold cases are not tested.
+   * - RV6
+     - Found in review of the DR48 fix before the RTL. The notes gave the
+       head bypass for a line picked in two consecutive cycles. After a
+       yield the line is picked again when its held op issues, which is not
+       the next cycle, and that reading would issue the op twice.
+     - low
+     - The notes give the design's rule: a line picked in the cycle its P2
+       op issues takes the entry after that op.
+     - Assertion ``P2HeadIsLineHead``. ``hit_run_behind_table_op``.
+   * - RV7
+     - Found in review of the DR48 fix before the RTL. The specification's
+       hit target does not name the cases the design still misses.
+     - low
+     - None in the specification, whose target is the customer's. The
+       misses are in the known issues.
+     - None.
 
 Home node
 ---------
