@@ -22,8 +22,7 @@ module amu_issue_pick
     output logic              pick_err_o,   // error chain picked this cycle
     output logic              p2_valid_o,   // registered pick, P2 stage
     output logic              p2_err_o,
-    output slot_t             p2_slot_o,
-    output logic              urgent_o      // a snooped line is waiting
+    output slot_t             p2_slot_o
 );
 
   `include "amu_assert.svh"
@@ -37,12 +36,23 @@ module amu_issue_pick
   // loaded at its end, which covers the two cycles before its record shows
   // the pop. A Grant and a snoop classify come from registers, so they load
   // the fill and first bits at once and keep the snoop bound as it was.
+  //
+  // Snooped lines are served in batches. The first bits keep the lines of
+  // the current batch until every one of them has gone, and only then take
+  // the lines that waited meanwhile, so a line of a low slot snooped again
+  // and again cannot hold back a line of a higher slot.
   logic [LINES-1:0] ready_q;
   logic [LINES-1:0] fill_ready_q;
   logic [LINES-1:0] first_q;
   logic [LINES-1:0] offered;
+  logic [LINES-1:0] first_all;  // every snooped line that may issue
+  logic [LINES-1:0] first_kept;
+  logic [LINES-1:0] first_d;
 
   assign offered = offer_i & ~taken_i;
+  assign first_all = offered & (closed_i | snooped_i);
+  assign first_kept = first_q & first_all;
+  assign first_d = (|first_kept) ? first_kept : first_all;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -52,7 +62,7 @@ module amu_issue_pick
     end else begin
       ready_q      <= offered | granted_i;
       fill_ready_q <= (offered & fill_i) | granted_i;
-      first_q      <= offered & (closed_i | snooped_i);
+      first_q      <= first_d;
     end
   end
 
@@ -156,7 +166,6 @@ module amu_issue_pick
 
   assign above_d = (round_robin && (|request)) ? pick_above : above_q;
 
-  assign urgent_o = |first_q;
   assign pick_oh_o = hold_i ? '0 : pick[LINES-1:0];
   assign pick_err_o = !hold_i && pick[LINES];
 
@@ -182,11 +191,13 @@ module amu_issue_pick
   `AMU_ASSERT(PickNotTaken, (pick_oh_o & taken_i) == '0)
   `AMU_ASSERT(FillIsReady, (fill_ready_q & ~ready_q) == '0)
   `AMU_ASSERT(FirstIsReady, (first_q & ~ready_q) == '0)
+  `AMU_ASSERT(BatchWhileAnySnooped, (|first_all) |-> (|first_d))
   `AMU_ASSERT(HoldKeepsP2, hold_i |=> $stable({p2_valid_o, p2_err_o, p2_slot_o}))
   `AMU_ASSERT(PickWhenAnyReady, (|request) |-> (|pick))
   `AMU_ASSERT(
       DeferredOnlyAlone,
       (|(pick &{1'b0, defer_i})) && (first_vec == '0) && (fill_vec == '0) |-> preferred == '0)
+  `AMU_COVER(SnoopedLineWaitsBatch, |(first_all & ~first_d))
   `AMU_COVER(DeferredPassedOver, (|(request &{1'b0, defer_i})) && (|(pick & preferred)))
   `AMU_COVER(TakenLineMasked, (|(ready_q & taken_i)))
   `AMU_ASSERT(GrantedLineQuiet, (granted_i & (offer_i | taken_i)) == '0)

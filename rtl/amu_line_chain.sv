@@ -28,7 +28,8 @@ module amu_line_chain
     output logic       [ LINES-1:0] nonempty_q_o,
     output logic       [ LINES-1:0] nonempty_d_o,
     // LINE STATE
-    input  logic                    hold_i,                     // no issue this cycle
+    input  logic                    hold_i,                     // no E1 read next cycle
+    output logic                    hold_yield_o,               // fast-path op took E1 in hold
     input  logic       [ LINES-1:0] open_q_i,                   // state lets the line issue
     input  logic       [ LINES-1:0] closed_q_i,
     input  logic       [ LINES-1:0] forced_q_i,
@@ -57,7 +58,6 @@ module amu_line_chain
   `include "amu_assert.svh"
 
   localparam int unsigned SLOT_IW = $clog2(LINES);
-  localparam int unsigned HIT_YIELDS = 7;  // cycles in a row a table op gives E1 to hits
   localparam int unsigned YIELD_W = $clog2(HIT_YIELDS + 1);
 
   typedef logic [SLOT_IW-1:0] slot_idx_t;
@@ -110,7 +110,6 @@ module amu_line_chain
   logic      [ LINES-1:0] pick_oh;
   logic                   pick_err;
   logic                   pick_hold;  // snoop hold or yield, P2 keeps its pick
-  logic                   pick_urgent;  // a snooped line waits for the pick
   logic                   p2_valid;
   logic                   p2_err;
   slot_t                  p2_slot_full;
@@ -140,8 +139,7 @@ module amu_line_chain
       .pick_err_o (pick_err),
       .p2_valid_o (p2_valid),
       .p2_err_o   (p2_err),
-      .p2_slot_o  (p2_slot_full),
-      .urgent_o   (pick_urgent)
+      .p2_slot_o  (p2_slot_full)
   );
 
   assign p2_slot = slot_idx_t'(p2_slot_full);
@@ -157,16 +155,18 @@ module amu_line_chain
   amu_issue_t p2_issue;
   logic       i2_fast;
   logic       i2_fast_want;
-  logic       p2_firm;
-  logic       p2_snoop_path;
+  logic       e1_claim;
+  logic       e1_firm;
+  logic       e1_yield;
   logic       p2_yield;
+  logic       hold_stop;  // the hold keeps P2 and P1 this cycle
   logic       line_issue;
   slot_t      issue_slot;
 
   // The pick saw the records of the cycle before, so an op whose line was
   // closed, released or given back since then is dropped here and stays at
   // its chain head. The fill head and the forced op pass a close.
-  assign p2_go = p2_valid && !hold_i && !p2_yield;
+  assign p2_go = p2_valid && !hold_stop && !p2_yield;
   assign p2_fill = |(p2_oh_q & fill_pending_q_i);
   assign p2_line = p2_go && !p2_err && (|(p2_oh_q & offer)) && !p2_hazard;
   assign p2_next_is_tail = head_next_i == (p2_err ? err_tail_q : p2_tail);
@@ -231,45 +231,59 @@ module amu_line_chain
   end
 
   // I2 FAST PATH
-  // A fast-path op takes E1 from the op in P2 unless that op is firm. P2
-  // then keeps its op and P1 makes no pick, as under the snoop hold, so the
-  // op tries again next cycle and waits at most HIT_YIELDS cycles in a row.
-  // An op on a snoop's path yields only once, because each of its yields
-  // delays that snoop's answer. Those are the forced op, the fill head of a
-  // closed line and any op while a snooped line waits for the pick. An op
-  // of the line being classified is not among them: when it yields, the
-  // classify forces it, and it is then on the path. The snoop hold neither
-  // counts as a yield nor ends the run.
-  logic [YIELD_W-1:0] p2_yields_q;
-  logic               p2_path_yielded_q;
-  logic               p2_closed_fill;
+  // E1 is claimed by the op in P2, of any kind, and by the snoop hold. A
+  // line op on the fast path takes E1 from either until they have given way
+  // HIT_YIELDS cycles in a row, and the claim is then firm. P2 keeps its op
+  // and P1 makes no pick while P2 yields. A line op that takes E1 in the
+  // hold reads in the next cycle, so the snoop raises the hold again. A
+  // side-chain op takes E1 from the op in P2 only as the first of a run of
+  // yields and is not counted, so it never uses up the yields that hits
+  // need. It reads nothing and may pass the hold.
+  //
+  // The hold and the op in P2 take the cycles left to them in turn. Without
+  // the turn a stream of release reads from reused snoop trackers could take
+  // every such cycle and keep the op in P2, and the pick behind it, waiting
+  // without bound.
+  logic [YIELD_W-1:0] yield_run_q;
+  logic               p2_turn_q;  // the hold kept this P2 op once already
+  logic               side_yield_q;  // a side-chain op took E1 from P2 last cycle
+  logic               side_may_pass;
 
   always_comb begin
     i2_fast_want = 1'b0;
-    if (i2_valid_i && !hold_i) begin
+    if (i2_valid_i) begin
       i2_fast_want = i2_side_i ? !err_nonempty_q
                                : (i2_fast_ok_i && !(|(i2_oh_i & nonempty_q)) && !i2_hazard);
     end
   end
 
-  assign p2_closed_fill = |(p2_oh_q & fill_pending_q_i & closed_q_i);
-  assign p2_snoop_path = p2_closed_fill || (|(p2_oh_q & forced_q_i)) || pick_urgent;
-  assign p2_firm = p2_err || (p2_snoop_path && p2_path_yielded_q)
-      || p2_yields_q == YIELD_W'(HIT_YIELDS);
-  assign i2_fast = i2_fast_want && !(p2_valid && p2_firm);
+  assign e1_claim = p2_valid || hold_i;
+  assign e1_firm = yield_run_q == YIELD_W'(HIT_YIELDS);
+  assign side_may_pass = !p2_valid || (yield_run_q == '0 && !side_yield_q);
+  assign i2_fast = i2_fast_want && (i2_side_i ? side_may_pass : !(e1_claim && e1_firm));
   assign p2_yield = i2_fast && p2_valid;
-  assign pick_hold = hold_i || p2_yield;
+  assign hold_stop = hold_i && !(p2_valid && p2_turn_q);
+  assign e1_yield = i2_fast && !i2_side_i && e1_claim;
+  assign pick_hold = hold_stop || p2_yield;
+  assign hold_yield_o = hold_i && ((i2_fast && !i2_side_i) || p2_line);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p2_yields_q       <= '0;
-      p2_path_yielded_q <= 1'b0;
-    end else if (p2_yield) begin
-      p2_yields_q       <= p2_yields_q + YIELD_W'(1);
-      p2_path_yielded_q <= p2_path_yielded_q || p2_snoop_path;
-    end else if (!hold_i) begin
-      p2_yields_q       <= '0;
-      p2_path_yielded_q <= 1'b0;
+      yield_run_q  <= '0;
+      p2_turn_q    <= 1'b0;
+      side_yield_q <= 1'b0;
+    end else begin
+      side_yield_q <= i2_fast && i2_side_i && p2_valid;
+      if (e1_yield) begin
+        yield_run_q <= yield_run_q + YIELD_W'(1);
+      end else begin
+        yield_run_q <= '0;
+      end
+      if (p2_go) begin
+        p2_turn_q <= 1'b0;
+      end else if (hold_i && p2_valid && !i2_fast) begin
+        p2_turn_q <= 1'b1;
+      end
     end
   end
 
@@ -292,8 +306,8 @@ module amu_line_chain
   // snoop compare does not wait for the P2 decision. The shadow and the
   // classify's force take the slot of the op that issued, which differs in
   // a yield.
-  assign line_issue_slot_o = p2_valid ? p2_slot_full : i2_slot_i;
-  assign line_issue_maybe_o = p2_valid ? !p2_err : (i2_valid_i && !i2_side_i);
+  assign line_issue_slot_o = (p2_valid && !p2_err) ? p2_slot_full : i2_slot_i;
+  assign line_issue_maybe_o = (p2_valid && !p2_err) || (i2_valid_i && !i2_side_i);
   assign issue_slot = p2_yield ? i2_slot_i : line_issue_slot_o;
   assign issue_slot_o = issue_slot;
   assign pop_oh_o = p2_line ? p2_oh_q : '0;
@@ -606,12 +620,14 @@ module amu_line_chain
   `AMU_ASSERT(P2HeadIsErrHead, p2_valid && p2_err |-> err_nonempty_q && p2_head_q == err_head_q)
   `AMU_ASSERT(PopErrNonEmpty, p2_go && p2_err |-> err_nonempty_q)
   `AMU_ASSERT(OneIssue, !(p2_go && i2_fast))
-  `AMU_ASSERT(NoIssueInHold, hold_i |-> !issue_o.valid)
+  `AMU_ASSERT(HoldIssueOnTurn, hold_i && issue_o.valid |-> i2_fast || p2_turn_q)
   `AMU_ASSERT(LineIssueSlot,
               line_issue && !p2_yield |-> line_issue_maybe_o && line_issue_slot_o == issue_o.slot)
   `AMU_ASSERT(IssueSlotTrue, line_issue |-> issue_slot == issue_o.slot)
-  `AMU_ASSERT(YieldLimit, p2_yield |-> p2_yields_q < YIELD_W'(HIT_YIELDS))
-  `AMU_ASSERT(FirmNotYielded, p2_yield |-> !p2_err && !(p2_snoop_path && p2_path_yielded_q))
+  `AMU_ASSERT(YieldLimit, e1_yield |-> yield_run_q < YIELD_W'(HIT_YIELDS))
+  `AMU_ASSERT(FirmClaimWins, e1_claim && e1_firm && !i2_side_i |-> !i2_fast)
+  `AMU_ASSERT(SideOpFirstYield,
+              i2_fast && i2_side_i && p2_valid |-> yield_run_q == '0 && !side_yield_q)
   `AMU_ASSERT(YieldKeepsP2, p2_yield |=> p2_valid && p2_oh_q == $past(p2_oh_q)
                             && p2_head_q == $past(p2_head_q))
   `AMU_ASSERT(FastOnlyWithEmptyChain,
@@ -623,8 +639,12 @@ module amu_line_chain
 
   `AMU_COVER(AppendMeetsLastPop, |(pop_oh_o & add_oh_i & single_q))
   `AMU_COVER(HitTakesE1, p2_yield && !i2_side_i)
-  `AMU_COVER(SnoopPathYields, p2_yield && p2_snoop_path)
   `AMU_COVER(ForcedOpYields, p2_yield && (|(p2_oh_q & forced_q_i)))
+  `AMU_COVER(SideOpYields, p2_yield && p2_err)
+  `AMU_COVER(SideOpPassesHold, hold_i && i2_fast && i2_side_i)
+  `AMU_COVER(HitTakesHold, hold_yield_o && !i2_side_i)
+  `AMU_COVER(HoldFirm, hold_i && e1_firm && i2_fast_want)
+  `AMU_COVER(P2TurnInHold, hold_i && p2_go)
   `AMU_COVER(SameLinePickedTwice, p2_line && pick_oh[p2_slot])
   `AMU_COVER(DroppedLinePickedAgain, p2_drop && pick_oh[p2_slot])
   `AMU_COVER(ClosedPickDropped, p2_drop && closed_q_i[p2_slot] && !p2_hazard)

@@ -130,7 +130,8 @@ module amu_line_dir
   slot_t line_issued_slot;
   logic [STAGES-1:0] stage_valid;
   slot_t stage_slot[STAGES];
-  logic hold;  // no issue this cycle, so E1 is free for a snoop read next cycle
+  logic hold;  // no E1 read next cycle, for a snoop read
+  logic hold_yield;
 
   logic busy_q;
 
@@ -334,6 +335,7 @@ module amu_line_dir
       .nonempty_q_o      (nonempty_q),
       .nonempty_d_o      (nonempty_d),
       .hold_i            (hold),
+      .hold_yield_o      (hold_yield),
       .open_q_i          (open_q),
       .closed_q_i        (closed_q),
       .forced_q_i        (forced_q),
@@ -401,6 +403,7 @@ module amu_line_dir
       .refetch_o       (snp_refetch),
       .refetch_taken_i (snp_refetch_taken),
       .hold_o          (hold),
+      .hold_yield_i    (hold_yield),
       .busy_o          (snp_busy_o),
       .proto_err_o     (snp_proto_err_o),
       .pending_o       (snp_pending_o),

@@ -31,6 +31,7 @@ package amu_pkg;
   localparam int unsigned EVICT_LOW_WATER = 40;
   localparam int unsigned IDLE_CYCLES = 32;
   localparam int unsigned RETRY_BACKOFF_RESET = 16;
+  localparam int unsigned HIT_YIELDS = 7;  // cycles in a row a claim on E1 gives way to hits
 
   // CREDITS
   // Credits we hand out on our inbound channels after link-up rises. The GNT

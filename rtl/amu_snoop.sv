@@ -40,7 +40,8 @@ module amu_snoop
     input logic [LINES-1:0] chain_i,  // chain left on the line after this cycle
     output amu_fetch_req_t refetch_o,
     input logic refetch_taken_i,
-    output logic hold_o,  // no issue, E1 is free next cycle
+    output logic hold_o,  // no E1 read next cycle
+    input logic hold_yield_i,  // fast-path op took E1 in hold
     output snp_count_t busy_o,
     output logic proto_err_o,
     output amu_snp_pending_t pending_o,  // SnpResp to go for the line
@@ -405,9 +406,11 @@ module amu_snoop
   end
 
   // ISSUE HOLD
-  // A release read waits at most 4 cycles for the read port. Once the read
-  // that will be presented next cycle has waited 2 cycles, issue holds for
-  // one cycle, so E1 needs no read in the cycle after.
+  // Once the read that will be presented next cycle has waited 2 cycles,
+  // issue holds, so E1 needs no read in the cycle after. A fast-path op may
+  // still take E1 in the hold, up to HIT_YIELDS cycles in a row, and its read
+  // refuses the release read once more, so the hold stays until a hold cycle
+  // passes with no issue.
   logic read_stays;
   logic next_read;
   age_t next_age;
@@ -417,7 +420,7 @@ module amu_snoop
   assign next_read = read_stays || load_read;
   assign next_age = read_stays ? age_q[read_tracker_q]
       : (phase_q[pick_idx] == SNP_ANSWER) ? age_q[pick_idx] : '0;
-  assign hold_d = next_read && next_age >= 2'd2 && !(hold_q && read_stays);
+  assign hold_d = next_read && next_age >= 2'd2 && !(hold_q && !hold_yield_i && read_stays);
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -490,7 +493,11 @@ module amu_snoop
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [         2:0] read_wait_q;  // cycles the read was refused the port
+  // Hits can take the hold HIT_YIELDS times in a row, twice, around one turn
+  // of the op in P2.
+  localparam int unsigned READ_WAIT_MAX = 5 + 2 * HIT_YIELDS;
+
+  logic [         4:0] read_wait_q;  // cycles the read was refused the port
   logic [TRACKERS-1:0] classify_vec;
   logic [TRACKERS-1:0] read_vec;
   logic [TRACKERS-1:0] sent_vec;
@@ -524,8 +531,8 @@ module amu_snoop
       read_wait_q <= '0;
     end else if (read_free) begin
       read_wait_q <= '0;
-    end else if (read_wait_q != 3'd7) begin
-      read_wait_q <= read_wait_q + 3'd1;
+    end else if (read_wait_q != '1) begin
+      read_wait_q <= read_wait_q + 5'd1;
     end
   end
 `endif
@@ -541,9 +548,9 @@ module amu_snoop
   `AMU_ASSERT(SnoopDrainHeld, &drain_line_ok)
   `AMU_ASSERT(SnoopReadIdle, read_valid_q |-> !in_flight(read_slot_q, 1'b1))
   `AMU_ASSERT(SnoopReleaseIdle, release_valid_o |-> !in_flight(release_slot_o, 1'b0))
-  `AMU_ASSERT(SnoopReadWaitsFour, read_valid_q |-> read_wait_q <= 3'd4)
+  `AMU_ASSERT(SnoopReadWait, read_valid_q |-> 32'(read_wait_q) <= READ_WAIT_MAX)
   `AMU_ASSERT(SnoopDataBehindResp, !data_over_resp)
-  `AMU_ASSERT(SnoopLateReadTwo, hold_d && !read_stays |=> ##[0:1] read_done)
+  `AMU_ASSERT(SnoopHeldReadGranted, hold_q && !hold_yield_i && read_stays |=> read_done)
   `AMU_ASSERT(SnoopRefetchChain, refetch_o.valid |-> nonempty_i[slot_idx_t'(refetch_o.slot)])
   `AMU_ASSERT_KNOWN(SnoopAnswerKnown, answer_o.valid)
   `AMU_ASSERT_KNOWN(SnoopReadKnown, read_o.valid)
@@ -559,6 +566,7 @@ module amu_snoop
   `AMU_COVER(SnoopFillingClosed, close_valid_o && cls_state == LINE_FILLING)
   `AMU_COVER(SnoopReleaseRefetch, release_valid_o && chain_i[slot_idx_t'(release_slot_o)])
   `AMU_COVER(SnoopHold, hold_o)
+  `AMU_COVER(SnoopHoldAgain, hold_q && hold_d)
   `AMU_COVER(SnoopTwoReadsQueued,
              read_valid_q && ready[0] && ready_data[0] && phase_q[0] == SNP_ANSWER)
 
