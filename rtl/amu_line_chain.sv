@@ -159,7 +159,8 @@ module amu_line_chain
   logic       e1_firm;
   logic       e1_yield;
   logic       p2_yield;
-  logic       hold_stop;  // the hold keeps P2 and P1 this cycle
+  logic       hold_stop;  // the hold keeps the op in P2 this cycle
+  logic       p2_reads;  // the op issued from P2 reads the line store in E1
   logic       line_issue;
   slot_t      issue_slot;
 
@@ -169,6 +170,7 @@ module amu_line_chain
   assign p2_go = p2_valid && !hold_stop && !p2_yield;
   assign p2_fill = |(p2_oh_q & fill_pending_q_i);
   assign p2_line = p2_go && !p2_err && (|(p2_oh_q & offer)) && !p2_hazard;
+  assign p2_reads = p2_line && !p2_fill && !(|(p2_oh_q & failed_q_i));
   assign p2_next_is_tail = head_next_i == (p2_err ? err_tail_q : p2_tail);
 
   always_comb begin
@@ -234,9 +236,9 @@ module amu_line_chain
   // E1 is claimed by the op in P2, of any kind, and by the snoop hold. A
   // line op on the fast path takes E1 from either until they have given way
   // HIT_YIELDS cycles in a row, and the claim is then firm. P2 keeps its op
-  // and P1 makes no pick while P2 yields. A line op that takes E1 in the
-  // hold reads in the next cycle, so the snoop raises the hold again. A
-  // side-chain op takes E1 from the op in P2 only as the first of a run of
+  // and P1 makes no pick while P2 yields. P1 picks into an empty P2 in the
+  // hold as well. A line op that takes E1 in the hold and reads in the next
+  // cycle makes the snoop raise the hold again. A side-chain op takes E1 from the op in P2 only as the first of a run of
   // yields and is not counted, so it never uses up the yields that hits
   // need. It reads nothing and may pass the hold.
   //
@@ -264,8 +266,8 @@ module amu_line_chain
   assign p2_yield = i2_fast && p2_valid;
   assign hold_stop = hold_i && !(p2_valid && p2_turn_q);
   assign e1_yield = i2_fast && !i2_side_i && e1_claim;
-  assign pick_hold = hold_stop || p2_yield;
-  assign hold_yield_o = hold_i && ((i2_fast && !i2_side_i) || p2_line);
+  assign pick_hold = (hold_stop && p2_valid) || p2_yield;
+  assign hold_yield_o = hold_i && ((i2_fast && !i2_side_i) || p2_reads);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
