@@ -29,7 +29,7 @@ function int unsigned flops_of_enable(bit fp_en, bit sync_en, int unsigned index
     2'b00:
     case (index)
       0: return 1403;
-      1: return 19495;
+      1: return 19494;
       2: return 4248;
       3: return 819;
       4: return 8;
@@ -40,7 +40,7 @@ function int unsigned flops_of_enable(bit fp_en, bit sync_en, int unsigned index
     2'b01:
     case (index)
       0: return 1403;
-      1: return 19495;
+      1: return 19494;
       2: return 4248;
       3: return 846;
       4: return 8;
@@ -52,7 +52,7 @@ function int unsigned flops_of_enable(bit fp_en, bit sync_en, int unsigned index
     2'b10:
     case (index)
       0: return 1403;
-      1: return 19527;
+      1: return 19526;
       2: return 4248;
       3: return 960;
       4: return 8;
@@ -63,7 +63,7 @@ function int unsigned flops_of_enable(bit fp_en, bit sync_en, int unsigned index
     2'b11:
     case (index)
       0: return 1403;
-      1: return 19527;
+      1: return 19526;
       2: return 4248;
       3: return 987;
       4: return 8;

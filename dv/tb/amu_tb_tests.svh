@@ -469,6 +469,10 @@ class amu_tb_tests;
       "hit_beside_snoop_table": test_hit_beside_snoop_table();
       "hit_beside_snooped_table": test_hit_beside_snooped_table();
       "hit_pair_beside_snoop": test_hit_pair_beside_snoop();
+      "hit_beside_snoop_hold": test_hit_beside_snoop_hold();
+      "hit_pair_beside_snooped": test_hit_pair_beside_snooped();
+      "hit_behind_side_ops": test_hit_behind_side_ops();
+      "hit_run_beside_snoop": test_hit_run_beside_snoop();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask

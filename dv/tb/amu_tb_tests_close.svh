@@ -661,8 +661,8 @@
     release_line(stream);
   endtask
 
-  // The watchdog is raised to 32 cycles during the sweep so that a case past
-  // the bound is seen in full. The worst is then held to the Snoops bound.
+  // The sweep sends no hits, so its watchdog is 32 cycles, well inside the
+  // Snoops bound. The worst is then held to the Snoops bound.
   task automatic test_close_snoop_contended();
     int unsigned bound = cfg.snoop_bound;
     int unsigned worst = 0;

@@ -720,22 +720,78 @@
     give_back(line);
   endtask
 
-  task automatic hit_snoop_table(string test, bit own_line, int unsigned hits_per_run);
+  // SNOOP AND TABLE OP SITUATIONS
+  // A sweep runs one or more situations. Each places the Snoop in every cycle
+  // of its range and a run of hits at every offset from it. Side-path ops go
+  // on the cycles just ahead of the first hit. With the sync engine built
+  // they are WAIT_BARRIERs that park, and without it decode errors, which
+  // take the same path.
+  localparam int CHAIN_LEAD = -1;  // lead taken from the chain alone
+  localparam int SIDE_BARRIER_ID = 3;
+  localparam bit [15:0] SIDE_GENERATION = 16'h1234;
+
+  typedef struct {
+    string name;
+    bit own_line;  // the Snoop names the chain line
+    bit int_chain;  // ADDs chained on a fetched line, also with FP built
+    bit wide_hits;  // 8-byte integer hits only
+    int unsigned side_ops;
+    int unsigned run_min;
+    int unsigned run_max;
+    int first_lead;  // Snoop cycle from the Grant or the first FADD
+    int last_lead;
+    int unsigned stride;  // one placement in this many is run
+  } amu_snoop_plan_t;
+
+  function amu_op side_op(line_addr_t line, int unsigned k);
+    if (!cfg.sync_en && !cfg.fp_en) return fadd_at(addr_of(line, 4 * (k % 16)), 1'b0);
+    return wait_bar(bar_id(SIDE_BARRIER_ID), SIDE_GENERATION);
+  endfunction
+
+  function string side_text();
+    return cfg.sync_en ? "parked waits" : cfg.fp_en ? "WAIT_BARRIER errors" : "FADD errors";
+  endfunction
+
+  function string sweep_where(amu_snoop_plan_t plan, string origin, int unsigned lead,
+                              int unsigned run, int offset);
+    string text = (plan.name == "") ? "" : {plan.name, ", "};
+    string hits = (run == 1) ? "hit" : (plan.run_min != plan.run_max) ?
+        $sformatf("run of %0d hits", run) : "hits";
+    text = {text, $sformatf("Snoop at %s+%0d, %s at Snoop%s", origin, lead, hits, plus(offset))};
+    if (plan.side_ops != 0)
+      text = {text, $sformatf(" behind %0d %s", plan.side_ops, side_text())};
+    return text;
+  endfunction
+
+  // Hits of one run length are tallied by hit and offset, and those of a
+  // range of lengths by length and first offset.
+  function string sweep_label(amu_snoop_plan_t plan, int unsigned run, int unsigned k, int offset);
+    string prefix = (plan.name == "") ? "" : {plan.name, ", "};
+    if (plan.run_min == plan.run_max)
+      return $sformatf("%shit %0d at Snoop%s", prefix, k, plus(offset + int'(k)));
+    if (run == 1) return $sformatf("%shit at Snoop%s", prefix, plus(offset));
+    return $sformatf("%srun of %0d from Snoop%s", prefix, run, plus(offset));
+  endfunction
+
+  task automatic hit_snoop_sweep(string test, amu_snoop_plan_t plans[$]);
     int shift = int'(knob("SHIFT", 0));
     bit [31:0] feature;
     bit err;
     bit fp;
+    bit need_chain = 1'b0;
+    bit need_fadd_line = 1'b0;
+    bit need_side = 1'b0;
     line_addr_t hit_lines;
     line_addr_t fadd_line;
+    line_addr_t side_line;
     amu_chain_timing_t chain = '{default: 0};
     amu_hit_tally_t total = '{default: 0};
-    int unsigned worst_at[int][int];  // by hit and offset
-    int unsigned late_at[int][int];
+    int unsigned worst_at[string];
+    int unsigned late_at[string];
+    int unsigned count_at[string];
     string late_list[$];
-    string origin;
-    int unsigned first_lead;
-    int unsigned slots;
-    string hit_text = (hits_per_run > 1) ? "hits" : "hit";
+    string first_late = "";
+    int unsigned first_late_cycles = 0;
     int unsigned since;
     int unsigned turn = 0;
     start();
@@ -748,132 +804,217 @@
       tb_fail($sformatf("FEATURE reads 0x%08h (PSLVERR %0d) on a build with FP_EN %0d", feature, err,
                         cfg.fp_en));
     fp = feature[0];
+    foreach (plans[p]) begin
+      if (!fp || plans[p].int_chain) need_chain = 1'b1;
+      else if (!plans[p].own_line) need_fadd_line = 1'b1;
+      if (plans[p].side_ops != 0) need_side = 1'b1;
+    end
 
+    // lines, chain timing and the side barrier
     hit_lines = fresh_block(8);
     hold_by_add(hit_lines, 8);
-    if (fp && !own_line) begin
+    if (need_fadd_line) begin
       fadd_line = fresh_line();
       hold_by_add(fadd_line, 1);
     end
-    if (!fp) calibrate_chain(chain);
-    if (fp) begin
-      origin = "first FADD";
-      first_lead = FADD_SNOOP_FIRST;
-      slots = SNOOP_SLOTS;
-    end else begin
-      origin = "Grant";
-      first_lead = own_line ? chain.ack + 1 : chain.head;
-      if (chain.last < first_lead)
-        tb_fail($sformatf("the chain's last op issued at Grant+%0d, before the first Snoop cycle Grant+%0d",
-                          chain.last, first_lead));
-      slots = chain.last + 1 - first_lead;
+    if (need_chain) calibrate_chain(chain);
+    if (need_side) begin
+      side_line = fresh_line();
+      if (cfg.sync_en) begin
+        bar_setup(bar_id(SIDE_BARRIER_ID), 1'b1, 256);
+        bar_set_gen(bar_id(SIDE_BARRIER_ID), SIDE_GENERATION);
+      end
     end
     since = env.cycle;
 
-    for (int unsigned slot = 0; slot < slots; slot++) begin
-      int unsigned lead = first_lead + slot;
-      for (int offset = FIRST_HIT_OFFSET; offset <= LAST_HIT_OFFSET; offset++) begin
-        string where = $sformatf("Snoop at %s+%0d, %s at Snoop%s", origin, lead, hit_text,
-                                 plus(offset + shift));
-        line_addr_t victim = fresh_line();
-        line_addr_t table_line;
-        amu_op ops[$];
-        amu_op hits[$];
-        int unsigned t0;
-        int unsigned s;
-        int unsigned ru = 0;
-        int unsigned grant = 0;
-        int unsigned ack = 0;
+    foreach (plans[p]) begin
+      amu_snoop_plan_t plan = plans[p];
+      bit fadd = fp && !plan.int_chain;
+      string origin = fadd ? "first FADD" : "Grant";
+      int first_lead;
+      int last_lead;
+      if (fadd) begin
+        first_lead = FADD_SNOOP_FIRST;
+        last_lead = FADD_SNOOP_FIRST + SNOOP_SLOTS - 1;
+      end else begin
+        first_lead = plan.own_line ? chain.ack + 1 : chain.head;
+        last_lead = chain.last;
+      end
+      if (plan.first_lead != CHAIN_LEAD) first_lead = plan.first_lead;
+      if (plan.last_lead != CHAIN_LEAD) last_lead = plan.last_lead;
+      if (last_lead < first_lead)
+        tb_fail($sformatf("%s: the last Snoop cycle %s+%0d comes before the first, %s+%0d", test,
+                          origin, last_lead, origin, first_lead));
+      if (plan.own_line && !fadd && first_lead <= int'(chain.ack))
+        tb_fail($sformatf("%s: a Snoop of the chain line at Grant+%0d would come before its GrantAck at Grant+%0d",
+                          test, first_lead, chain.ack));
 
-        // line states
-        if (fp || !own_line) hold_by_add(victim, 1);
-        table_line = own_line ? victim : fp ? fadd_line : fresh_line();
-        need_snoop_credits();
-        wait_rsp_credits_held(where);
+      if (plan.stride == 0) tb_fail($sformatf("%s: placement stride of 0", test));
 
-        // table ops, Snoop and hits
-        t0 = env.cycle + 2;
-        start_watch();
-        for (int unsigned i = 0; i < TABLE_OPS; i++) begin
-          ops.push_back(table_op(table_line, fp, i));
-          send_watched(ops[i], t0 + i);
-        end
-        if (fp) s = t0 + lead;
-        else begin
-          wait_ru(table_line, ru);
-          s = ru + TABLE_GRANT_LATENCY + lead;
-        end
-        env.home.snoop_at(victim, s, SNP_HELD);
-        for (int unsigned k = 0; k < hits_per_run; k++) begin
-          hits.push_back(hit_op(hit_lines + (turn + k) % 8, turn + k));
-          send_watched(hits[k], s + offset + shift + k);
-        end
-        turn += hits_per_run;
-        if (!fp) wait_grant_ack(table_line, t0, grant, ack);
-        wait_quiet();
-        wait_answer(victim, s);
-        stop_watch();
+      for (int lead = first_lead; lead <= last_lead; lead++) begin
+        bit shown = 1'b0;
+        for (int unsigned run = plan.run_min; run <= plan.run_max; run++)
+        for (int offset = FIRST_HIT_OFFSET; offset <= LAST_HIT_OFFSET; offset++) begin
+          string where = sweep_where(plan, origin, lead, run, offset + shift);
+          line_addr_t victim = fresh_line();
+          line_addr_t table_line;
+          amu_op ops[$];
+          amu_op side[$];
+          amu_op hits[$];
+          int unsigned t0;
+          int unsigned s;
+          int unsigned first;
+          int unsigned ru = 0;
+          int unsigned grant = 0;
+          int unsigned ack = 0;
 
-        // planned cycles
-        foreach (ops[i])
-        if (ops[i].arrival != t0 + i)
-          tb_fail($sformatf("%s: table op %0d sent in cycle %0d, planned %0d", where, i,
-                            ops[i].arrival, t0 + i));
-        if (env.home.snp_sent_cycle[victim] != s)
-          tb_fail($sformatf("%s: Snoop in cycle %0d, planned %0d", where,
-                            env.home.snp_sent_cycle[victim], s));
-        foreach (hits[k])
-        if (hits[k].arrival != s + offset + shift + k)
-          tb_fail($sformatf("%s: hit %0d sent in cycle %0d, planned %0d", where, k, hits[k].arrival,
-                            s + offset + shift + k));
-        if (!fp && (grant != ru + TABLE_GRANT_LATENCY || ack != grant + chain.ack))
-          tb_fail($sformatf("%s: Grant in cycle %0d and GrantAck in cycle %0d, planned %0d and %0d",
-                            where, grant, ack, ru + TABLE_GRANT_LATENCY,
-                            ru + TABLE_GRANT_LATENCY + chain.ack));
-        if (offset == FIRST_HIT_OFFSET)
-          $display("INFO %s: table ops issued at cycles from the Snoop:%s", where, issue_list(ops, s));
+          // The stride steps along both the Snoop cycle and the offset, so
+          // every run length meets every offset and every Snoop cycle.
+          if ((lead - first_lead + offset - FIRST_HIT_OFFSET + int'(run)) % int'(plan.stride) != 0)
+            continue;
 
-        // latency
-        foreach (hits[k]) begin
-          int unsigned late_before = total.late;
-          string hit_where = (hits_per_run > 1) ? $sformatf("%s, hit %0d", where, k) : where;
-          int unsigned latency = hits[k].rsp_cycle - hits[k].arrival;
-          int key = offset + shift + int'(k);
-          tally_hit(total, hits[k], hit_where);
-          if (!worst_at[k].exists(key)) begin
-            worst_at[k][key] = 0;
-            late_at[k][key] = 0;
+          // line states
+          if (fadd || !plan.own_line) hold_by_add(victim, 1);
+          table_line = plan.own_line ? victim : fadd ? fadd_line : fresh_line();
+          need_snoop_credits();
+          wait_rsp_credits_held(where);
+
+          // table ops, Snoop, side ops and hits
+          t0 = env.cycle + 2;
+          start_watch();
+          for (int unsigned i = 0; i < TABLE_OPS; i++) begin
+            ops.push_back(table_op(table_line, fadd, i));
+            send_watched(ops[i], t0 + i);
           end
-          if (latency > worst_at[k][key]) worst_at[k][key] = latency;
-          if (total.late != late_before) begin
-            late_at[k][key]++;
-            late_list.push_back($sformatf("%s: %0d cycles", hit_where, latency));
+          if (fadd) s = t0 + lead;
+          else begin
+            wait_ru(table_line, ru);
+            s = ru + TABLE_GRANT_LATENCY + lead;
           end
-        end
+          env.home.snoop_at(victim, s, SNP_HELD);
+          first = s + offset + shift;
+          for (int unsigned j = 0; j < plan.side_ops; j++) begin
+            side.push_back(side_op(side_line, turn + j));
+            send_watched(side[j], first - plan.side_ops + j);
+          end
+          for (int unsigned k = 0; k < run; k++) begin
+            // hit_op makes a 4-byte op when its index is 2 mod 3
+            int unsigned index = plan.wide_hits ? 3 * (turn + k) : turn + k;
+            hits.push_back(hit_op(hit_lines + (turn + k) % 8, index));
+            send_watched(hits[k], first + k);
+          end
+          turn += run;
+          if (!fadd) wait_grant_ack(table_line, t0, grant, ack);
 
-        // The chain line, and a victim fetched again by its waiting ops,
-        // go back so every run starts alike.
-        if (!own_line && !fp) give_back(table_line);
-        if (env.home.state_of(victim) == HL_HELD) give_back(victim);
+          // Parked waits are woken by a BAR_GEN write of the same generation
+          // once everything else is answered, so the park quota never fills.
+          if (cfg.sync_en && plan.side_ops != 0) begin
+            foreach (ops[i]) wait_response(ops[i]);
+            foreach (hits[k]) wait_response(hits[k]);
+            foreach (side[j])
+            if (side[j].have_rsp)
+              tb_fail($sformatf("%s: %s answered in cycle %0d, planned to stay parked", where,
+                                side[j].describe(), side[j].rsp_cycle));
+            bar_set_gen(bar_id(SIDE_BARRIER_ID), SIDE_GENERATION);
+          end
+          wait_quiet();
+          wait_answer(victim, s);
+          stop_watch();
+
+          // planned cycles
+          foreach (ops[i])
+          if (ops[i].arrival != t0 + i)
+            tb_fail($sformatf("%s: table op %0d sent in cycle %0d, planned %0d", where, i,
+                              ops[i].arrival, t0 + i));
+          if (env.home.snp_sent_cycle[victim] != s)
+            tb_fail($sformatf("%s: Snoop in cycle %0d, planned %0d", where,
+                              env.home.snp_sent_cycle[victim], s));
+          foreach (side[j])
+          if (side[j].arrival != first - plan.side_ops + j)
+            tb_fail($sformatf("%s: side op %0d sent in cycle %0d, planned %0d", where, j,
+                              side[j].arrival, first - plan.side_ops + j));
+          foreach (hits[k])
+          if (hits[k].arrival != first + k)
+            tb_fail($sformatf("%s: hit %0d sent in cycle %0d, planned %0d", where, k, hits[k].arrival,
+                              first + k));
+          if (!fadd && (grant != ru + TABLE_GRANT_LATENCY || ack != grant + chain.ack))
+            tb_fail($sformatf("%s: Grant in cycle %0d and GrantAck in cycle %0d, planned %0d and %0d",
+                              where, grant, ack, ru + TABLE_GRANT_LATENCY,
+                              ru + TABLE_GRANT_LATENCY + chain.ack));
+          if (!shown)
+            $display("INFO %s: table ops issued at cycles from the Snoop:%s", where,
+                     issue_list(ops, s));
+          shown = 1'b1;
+
+          // latency
+          foreach (hits[k]) begin
+            int unsigned late_before = total.late;
+            string hit_where = (run > 1) ? $sformatf("%s, hit %0d", where, k) : where;
+            string label = sweep_label(plan, run, k, offset + shift);
+            int unsigned latency = hits[k].rsp_cycle - hits[k].arrival;
+            tally_hit(total, hits[k], hit_where);
+            if (!count_at.exists(label)) begin
+              worst_at[label] = 0;
+              late_at[label] = 0;
+              count_at[label] = 0;
+            end
+            count_at[label]++;
+            if (latency > worst_at[label]) worst_at[label] = latency;
+            if (total.late != late_before) begin
+              late_at[label]++;
+              late_list.push_back($sformatf("%s: %0d cycles", hit_where, latency));
+              if (first_late == "") begin
+                first_late = hit_where;
+                first_late_cycles = latency;
+              end
+            end
+          end
+
+          // The chain line, and a victim fetched again by its waiting ops,
+          // go back so every run starts alike.
+          if (!plan.own_line && !fadd) give_back(table_line);
+          if (env.home.state_of(victim) == HL_HELD) give_back(victim);
+        end
       end
     end
 
     check_still_held(hit_lines, 8, since, test);
-    if (fp && !own_line) check_still_held(fadd_line, 1, since, test);
-    for (int unsigned k = 0; k < hits_per_run; k++)
+    if (need_fadd_line) check_still_held(fadd_line, 1, since, test);
+    foreach (plans[p])
+    for (int unsigned run = plans[p].run_min; run <= plans[p].run_max; run++)
+    for (int unsigned k = 0; k < ((plans[p].run_min == plans[p].run_max) ? run : 1); k++)
     for (int offset = FIRST_HIT_OFFSET; offset <= LAST_HIT_OFFSET; offset++) begin
-      int key = offset + shift + int'(k);
-      $display("INFO %s: hit %0d at Snoop%s, worst %0d cycles, %0d of %0d late", test, k, plus(key),
-               worst_at[k][key], late_at[k][key], slots);
+      string label = sweep_label(plans[p], run, k, offset + shift);
+      if (count_at.exists(label))
+        $display("INFO %s: %s, worst %0d cycles, %0d of %0d late", test, label, worst_at[label],
+                 late_at[label], count_at[label]);
     end
     foreach (late_list[i]) $display("INFO late hit: %s", late_list[i]);
     snoop_summary();
+    if (need_side && cfg.sync_en) sync_summary();
     case_summary(test, total);
     finish();
     if (total.held == 0) tb_fail("no hit met the target's conditions");
     if (total.late != 0)
-      tb_fail($sformatf("%0d hits beside a snoop and table ops answered after more than %0d cycles, worst %0d",
-                        total.late, HIT_TARGET, total.worst));
+      tb_fail($sformatf("%0d of %0d hits held to the target answered late, worst %0d cycles; first: %s, expected <= %0d cycles, seen %0d",
+                        total.late, total.held, total.worst, first_late, HIT_TARGET,
+                        first_late_cycles));
+  endtask
+
+  task automatic hit_snoop_table(string test, bit own_line, int unsigned hits_per_run);
+    amu_snoop_plan_t plan = '{
+        name: "",
+        own_line: own_line,
+        int_chain: 1'b0,
+        wide_hits: 1'b0,
+        side_ops: 0,
+        run_min: hits_per_run,
+        run_max: hits_per_run,
+        first_lead: CHAIN_LEAD,
+        last_lead: CHAIN_LEAD,
+        stride: 1
+    };
+    hit_snoop_sweep(test, '{plan});
   endtask
 
   // Case of a Snoop of one held line while another line's ops issue.
@@ -889,4 +1030,61 @@
 
   task automatic test_hit_pair_beside_snoop();
     hit_snoop_table("hit_pair_beside_snoop", 1'b1, 2);
+  endtask
+
+  // HITS BESIDE A SNOOP WHILE AN INTEGER CHAIN ISSUES
+  // Every build chains twelve ADDs on a line being fetched, so its ops take
+  // the read port one per cycle after the Grant. The hits are 8-byte integer
+  // ops. The Snoop of a held line is placed in every cycle from the Grant to
+  // Grant+25, and a Snoop of the chain line from the cycle after its
+  // GrantAck.
+  //
+  // Runs of 2 to 7 hits place the Snoop only while the chain issues, from
+  // its fill head (or the cycle after the GrantAck) to its last op, and run
+  // one placement in three to keep the test under a minute.
+  // +PLACEMENT_STRIDE=1 runs them all.
+  localparam int LAST_CHAIN_LEAD = 25;
+  localparam int unsigned RUN_STRIDE = 3;
+
+  function amu_snoop_plan_t chain_plan(string name, bit own_line, int unsigned side_ops,
+                                       int unsigned run_min, int unsigned run_max,
+                                       bit chain_window = 1'b0, int unsigned stride = 1);
+    int first_lead = (own_line || chain_window) ? CHAIN_LEAD : 0;
+    int last_lead = chain_window ? CHAIN_LEAD : LAST_CHAIN_LEAD;
+    return '{
+        name: name,
+        own_line: own_line,
+        int_chain: 1'b1,
+        wide_hits: 1'b1,
+        side_ops: side_ops,
+        run_min: run_min,
+        run_max: run_max,
+        first_lead: int'(knob("FIRST_LEAD", first_lead)),
+        last_lead: int'(knob("LAST_LEAD", last_lead)),
+        stride: knob("PLACEMENT_STRIDE", stride)
+    };
+  endfunction
+
+  // A dirty held line is snooped, and single hits and pairs go to other
+  // held lines.
+  task automatic test_hit_beside_snoop_hold();
+    hit_snoop_sweep("hit_beside_snoop_hold", '{chain_plan("", 1'b0, 0, 1, 2)});
+  endtask
+
+  // The chain line itself is snooped once its GrantAck is sent.
+  task automatic test_hit_pair_beside_snooped();
+    hit_snoop_sweep("hit_pair_beside_snooped", '{chain_plan("", 1'b1, 0, 2, 2)});
+  endtask
+
+  // Two side-path ops reach the port in the two cycles before the hit.
+  task automatic test_hit_behind_side_ops();
+    hit_snoop_sweep("hit_behind_side_ops", '{chain_plan("", 1'b0, 2, 1, 1)});
+  endtask
+
+  task automatic test_hit_run_beside_snoop();
+    hit_snoop_sweep("hit_run_beside_snoop", '{
+                    chain_plan("held line snooped", 1'b0, 0, 2, 7, 1'b1, RUN_STRIDE),
+                    chain_plan("chain line snooped", 1'b1, 0, 2, 7, 1'b1, RUN_STRIDE),
+                    chain_plan("behind side ops", 1'b0, 2, 2, 7, 1'b1, RUN_STRIDE)
+                    });
   endtask
