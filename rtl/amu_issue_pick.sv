@@ -70,20 +70,32 @@ module amu_issue_pick
   // The error chain takes the top position of the round robin. The round
   // robin serves lines that are not deferred first. At most one line is
   // deferred, so when no other line is ready it is taken without a search.
-  logic [N-1:0] request;
-  logic [N-1:0] preferred;
-  logic [N-1:0] above_q;  // positions after the last round-robin pick
-  logic [N-1:0] above_d;
-  logic [N-1:0] masked;
-  logic [N-1:0] first_vec;
-  logic [N-1:0] fill_vec;
-  logic [N-1:0] first_pick;
-  logic [N-1:0] fill_pick;
-  logic [N-1:0] masked_pick;
-  logic [N-1:0] preferred_pick;
-  logic [N-1:0] pick;
-  logic [N-1:0] pick_above;
-  logic         round_robin;
+  //
+  // Snooped lines and fills go first, but after PRIORITY_RUN such picks in
+  // a row while another line waits, the round robin takes the next pick.
+  // Beside a stream of hits only one cycle in 8 or 9 is left to the table,
+  // and a steady supply of snoops and refetch fills would otherwise keep
+  // every other line waiting.
+  localparam int unsigned PRIORITY_RUN = 3;
+  localparam int unsigned RUN_W = $clog2(PRIORITY_RUN + 1);
+
+  logic [    N-1:0] request;
+  logic [    N-1:0] preferred;
+  logic [    N-1:0] above_q;  // positions after the last round-robin pick
+  logic [    N-1:0] above_d;
+  logic [    N-1:0] masked;
+  logic [    N-1:0] first_vec;
+  logic [    N-1:0] fill_vec;
+  logic [    N-1:0] first_pick;
+  logic [    N-1:0] fill_pick;
+  logic [    N-1:0] masked_pick;
+  logic [    N-1:0] preferred_pick;
+  logic [    N-1:0] pick;
+  logic [    N-1:0] pick_above;
+  logic             round_robin;
+  logic [    N-1:0] plain;  // ready and neither snooped nor a fill
+  logic [RUN_W-1:0] priority_run_q;
+  logic             rr_turn;
 
   assign request = {err_ready_i, ready_q & ~taken_i};
   assign preferred = request & ~{1'b0, defer_i};
@@ -135,12 +147,15 @@ module amu_issue_pick
       .above_o ()
   );
 
+  assign plain   = request & ~first_vec & ~fill_vec;
+  assign rr_turn = priority_run_q == RUN_W'(PRIORITY_RUN) && (|plain);
+
   always_comb begin
     round_robin = 1'b1;
-    if (|first_vec) begin
+    if ((|first_vec) && !rr_turn) begin
       pick = first_pick;
       round_robin = 1'b0;
-    end else if (|fill_vec) begin
+    end else if ((|fill_vec) && !rr_turn) begin
       pick = fill_pick;
       round_robin = 1'b0;
     end else if (|masked) begin
@@ -172,12 +187,18 @@ module amu_issue_pick
   // P2 REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      above_q    <= '0;
-      p2_valid_o <= 1'b0;
-      p2_err_o   <= 1'b0;
-      p2_slot_o  <= '0;
+      above_q        <= '0;
+      priority_run_q <= '0;
+      p2_valid_o     <= 1'b0;
+      p2_err_o       <= 1'b0;
+      p2_slot_o      <= '0;
     end else if (!hold_i) begin
-      above_q    <= above_d;
+      above_q <= above_d;
+      if (!round_robin && (|plain)) begin
+        priority_run_q <= priority_run_q + RUN_W'(1);
+      end else begin
+        priority_run_q <= '0;
+      end
       p2_valid_o <= |request;
       p2_err_o   <= pick[LINES];
       p2_slot_o  <= onehot_to_slot(amu_pkg::LINES'(pick[LINES-1:0]));
@@ -197,6 +218,7 @@ module amu_issue_pick
   `AMU_ASSERT(
       DeferredOnlyAlone,
       (|(pick &{1'b0, defer_i})) && (first_vec == '0) && (fill_vec == '0) |-> preferred == '0)
+  `AMU_COVER(RoundRobinTurn, !hold_i && rr_turn && ((|first_vec) || (|fill_vec)))
   `AMU_COVER(SnoopedLineWaitsBatch, |(first_all & ~first_d))
   `AMU_COVER(DeferredPassedOver, (|(request &{1'b0, defer_i})) && (|(pick & preferred)))
   `AMU_COVER(TakenLineMasked, (|(ready_q & taken_i)))
