@@ -473,6 +473,7 @@ class amu_tb_tests;
       "hit_pair_beside_snooped": test_hit_pair_beside_snooped();
       "hit_behind_side_ops": test_hit_behind_side_ops();
       "hit_run_beside_snoop": test_hit_run_beside_snoop();
+      "snoop_trackers_beside_hits": test_snoop_trackers_beside_hits();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask

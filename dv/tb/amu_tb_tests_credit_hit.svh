@@ -1088,3 +1088,567 @@
                     chain_plan("behind side ops", 1'b0, 2, 2, 7, 1'b1, RUN_STRIDE)
                     });
   endtask
+
+  // SNOOP TRACKERS BESIDE HIT RUNS
+  // Each run on the request port holds a set number of fast-path requests on
+  // consecutive cycles, mostly hits to held lines. A victim's request, a
+  // barrier arrival or a write of a held line takes the place of a hit.
+  // Right after them come the requests that go to the table, an ADD to each
+  // chain line with fewer than four ADDs in flight and up to four refetches
+  // of snooped lines. The free cycles follow, so the response port has spare
+  // cycles in every period.
+  //
+  // Refetches stop while twelve are in flight or the fabric holds fewer than
+  // half its request credits. The fills of the refetches compete with the
+  // snoops for the cycles the runs leave, and more of them fill the request
+  // table in runs of 7, which stalls the port and breaks the runs.
+  //
+  // The home spends each SNP credit as soon as it holds it, on a Snoop of a
+  // held dirty line from a pool, either an idle line or one with a request
+  // sent 2 or more cycles ahead, which the answer must carry if it is still
+  // unanswered. A snooped line is fetched again by an ADD and then returns
+  // to the pool.
+  localparam int unsigned TRACKER_HIT_LINES = 8;
+  localparam int unsigned TRACKER_VICTIMS = 128;
+  localparam int unsigned REFETCHES_PER_RUN = 4;
+  localparam int unsigned REFETCHES_OPEN = 12;
+  localparam int unsigned TRACKER_CHAINS = 2;
+  localparam int unsigned CHAIN_DEPTH = 4;
+  localparam int unsigned TABLE_OP_LIMIT = 400;
+  localparam int unsigned PLACE_AHEAD = 2;  // port cycles placed ahead of the driver
+  localparam int unsigned ARRIVAL_SPACING = 24;
+  localparam int TRACKER_BARRIER = 7;
+  localparam int unsigned TRACKER_MIN_SNOOPS = 100;
+
+  typedef enum int {
+    VICTIM_READY,
+    VICTIM_ARMED,
+    VICTIM_SNOOPED,
+    VICTIM_ANSWERED,
+    VICTIM_REFETCH
+  } amu_victim_e;
+
+  typedef enum int {
+    SLOT_FAST,
+    SLOT_CHAIN,
+    SLOT_REFETCH,
+    SLOT_FREE
+  } amu_slot_e;
+
+  typedef struct {
+    string name;
+    int unsigned run_min;
+    int unsigned run_max;
+    int unsigned gap_min;
+    int unsigned gap_max;
+    int unsigned cycles;
+  } amu_tracker_phase_t;
+
+  typedef struct {
+    int unsigned cycles;
+    int unsigned snoops;
+    int unsigned waiting_snoops;  // sent behind requests to their line
+    int unsigned carried;  // answers that had to carry a request
+    int unsigned carried_worst;
+    int unsigned snoop_worst;
+    int unsigned table_ops;
+    int unsigned table_worst;
+    int unsigned table_late;
+    longint unsigned open_sum;  // Snoops open, summed over the cycles
+    longint unsigned unspent_sum;  // SNP credits the home holds and has not planned
+    int unsigned slips;  // requests valid on the port after their placed cycle
+    int unsigned runs;
+    int unsigned fast_sent;
+    int unsigned hits_sent;
+  } amu_tracker_figures_t;
+
+  line_addr_t victim_line[$];
+  amu_victim_e victim_state[$];
+  int unsigned victim_snoop[$];  // planned Snoop cycle
+  amu_op victim_ops[int][$];  // requests sent ahead of the Snoop
+  amu_op victim_refetch[int];
+  int unsigned victim_turn;
+  int armed;  // victim with requests sent ahead of its Snoop
+  int unsigned armed_slot;  // port cycle of its last request
+  int unsigned armed_again;
+  amu_slot_e slot_kind[int unsigned];
+  int slot_chain[int unsigned];
+  int unsigned slot_end;
+  amu_op slot_op[int unsigned];  // victims' requests placed ahead of time
+  bit snoop_taken[int unsigned];
+  amu_op chain_open[TRACKER_CHAINS][$];
+  int unsigned chain_planned[TRACKER_CHAINS];
+  bit chain_restart[TRACKER_CHAINS];  // drained, so the next ADD takes a fast-path slot
+  int unsigned refetch_planned;
+  string table_first_late;
+
+  function int unsigned chain_unanswered(int chain);
+    for (int k = int'(chain_open[chain].size()) - 1; k >= 0; k--)
+    if (chain_open[chain][k].have_rsp) chain_open[chain].delete(k);
+    return chain_open[chain].size();
+  endfunction
+
+  function int unsigned refetch_waiting();
+    int unsigned n = 0;
+    foreach (victim_line[i])
+    if (victim_state[i] == VICTIM_ANSWERED && env.home.state_of(victim_line[i]) == HL_FREE) n++;
+    return n;
+  endfunction
+
+  function int unsigned refetch_open();
+    int unsigned n = 0;
+    foreach (victim_line[i])
+    if (victim_state[i] == VICTIM_REFETCH && !victim_refetch[i].have_rsp) n++;
+    return n;
+  endfunction
+
+  // The table slots of a run are set when the run is laid out, at most a run
+  // or two ahead.
+  function void extend_slots(amu_tracker_phase_t phase, int unsigned upto,
+                             ref amu_tracker_figures_t figures);
+    while (slot_end < upto) begin
+      int unsigned run = urange(phase.run_min, phase.run_max);
+      int unsigned gap = urange(phase.gap_min, phase.gap_max);
+      for (int unsigned k = 0; k < run; k++) slot_kind[slot_end+k] = SLOT_FAST;
+      slot_end += run;
+      for (int j = 0; j < int'(TRACKER_CHAINS); j++) begin
+        if (chain_restart[j] || chain_unanswered(j) + chain_planned[j] >= CHAIN_DEPTH) continue;
+        slot_kind[slot_end] = SLOT_CHAIN;
+        slot_chain[slot_end] = j;
+        chain_planned[j]++;
+        slot_end++;
+      end
+      for (int unsigned k = 0; k < REFETCHES_PER_RUN && refetch_waiting() > refetch_planned &&
+           refetch_open() + refetch_planned < REFETCHES_OPEN &&
+           env.drv.credits >= int'(REQ_CREDITS / 2); k++) begin
+        slot_kind[slot_end] = SLOT_REFETCH;
+        refetch_planned++;
+        slot_end++;
+      end
+      for (int unsigned k = 0; k < gap; k++) slot_kind[slot_end+k] = SLOT_FREE;
+      slot_end += gap;
+      figures.runs++;
+    end
+  endfunction
+
+  function int unsigned open_fast_slot(amu_tracker_phase_t phase, int unsigned from,
+                                       ref amu_tracker_figures_t figures);
+    int unsigned c = from;
+    extend_slots(phase, c + 1, figures);
+    while (slot_kind[c] != SLOT_FAST || slot_op.exists(c)) begin
+      c++;
+      extend_slots(phase, c + 1, figures);
+    end
+    return c;
+  endfunction
+
+  function bit victim_ops_answered(int i);
+    if (!victim_ops.exists(i)) return 1'b1;
+    for (int k = 0; k < victim_ops[i].size(); k++) if (!victim_ops[i][k].have_rsp) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit victim_idle(int i);
+    line_addr_t line = victim_line[i];
+    if (env.home.state_of(line) != HL_HELD || !env.home.acked(line) ||
+        env.home.snp_out.exists(line))
+      return 1'b0;
+    if (env.model.lines.exists(line) && env.model.lines[line].pending.size() != 0) return 1'b0;
+    return victim_ops_answered(i);
+  endfunction
+
+  function int ready_victim();
+    for (int unsigned k = 0; k < victim_line.size(); k++) begin
+      int i = int'((victim_turn + k) % victim_line.size());
+      if (victim_state[i] == VICTIM_READY && victim_idle(i)) begin
+        victim_turn = i + 1;
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function void arm_request(amu_tracker_phase_t phase, int unsigned c,
+                            ref amu_tracker_figures_t figures);
+    amu_op op = hit_op(victim_line[armed], $urandom_range(23));
+    armed_slot = open_fast_slot(phase, c, figures);
+    slot_op[armed_slot] = op;
+    victim_ops[armed].push_back(op);
+  endfunction
+
+  // One line at a time is armed with a request in the next fast-path slot,
+  // or two in a quarter of the cases. The first credit free 2 or more cycles
+  // after the last of them snoops it. Every other credit snoops an idle line
+  // at once. An armed line whose requests were all answered before a credit
+  // came is armed again, twice at most.
+  function void feed_snoops(amu_tracker_phase_t phase, int unsigned c,
+                            ref amu_tracker_figures_t figures);
+    int free;
+    if (armed < 0) begin
+      armed = ready_victim();
+      if (armed >= 0) begin
+        if (victim_ops.exists(armed)) victim_ops.delete(armed);
+        victim_state[armed] = VICTIM_ARMED;
+        armed_again = 0;
+        arm_request(phase, c, figures);
+        if (chance(25)) arm_request(phase, armed_slot + 1, figures);
+      end
+    end else if (armed_again < 2 && armed_slot < c && victim_ops_answered(armed)) begin
+      armed_again++;
+      arm_request(phase, c, figures);
+    end
+
+    free = env.home.snp_credits - int'(env.home.snp_plan.size());
+    while (free > 0) begin
+      int unsigned s = env.cycle;
+      int i;
+      while (snoop_taken.exists(s)) s++;
+      if (armed >= 0 && armed_slot + 2 <= s) begin
+        i = armed;
+        armed = -1;
+        figures.waiting_snoops++;
+      end else begin
+        i = ready_victim();
+        if (i < 0) return;
+        if (victim_ops.exists(i)) victim_ops.delete(i);
+      end
+      snoop_taken[s] = 1'b1;
+      env.home.snoop_at(victim_line[i], s, SNP_HELD);
+      victim_snoop[i] = s;
+      victim_state[i] = VICTIM_SNOOPED;
+      figures.snoops++;
+      free--;
+    end
+  endfunction
+
+  // A request that arrived 2 or more cycles before the Snoop and was not
+  // answered by then had to be performed before the answer. Only the oldest
+  // one counts.
+  function void record_snoop(int i, ref amu_tracker_figures_t figures);
+    line_addr_t line = victim_line[i];
+    int unsigned sent = env.home.snp_sent_cycle[line];
+    int unsigned answer = env.home.snp_answer_cycle[line];
+    int unsigned latency = answer - sent - env.home.snp_answer_waited[line];
+    if (env.home.snp_answer[line] != SRSP_SNP_RESP_DATA)
+      tb_fail($sformatf("Snoop of dirty held line 0x%011h in cycle %0d answered SnpResp in %0d",
+                        line, sent, answer));
+    if (latency > figures.snoop_worst) figures.snoop_worst = latency;
+    if (!victim_ops.exists(i)) return;
+    foreach (victim_ops[i][k]) begin
+      amu_op op = victim_ops[i][k];
+      if (op.arrival + 2 <= sent && op.rsp_cycle > sent) begin
+        figures.carried++;
+        if (op.rsp_cycle - op.arrival > figures.carried_worst)
+          figures.carried_worst = op.rsp_cycle - op.arrival;
+        break;
+      end
+    end
+  endfunction
+
+  function void update_victims(ref amu_tracker_figures_t figures);
+    foreach (victim_line[i]) begin
+      line_addr_t line = victim_line[i];
+      if (victim_state[i] == VICTIM_SNOOPED && env.home.snp_answer_cycle.exists(line) &&
+          env.home.snp_answer_cycle[line] >= victim_snoop[i] && victim_ops_answered(i)) begin
+        record_snoop(i, figures);
+        victim_state[i] = VICTIM_ANSWERED;
+      end else if (victim_state[i] == VICTIM_REFETCH && victim_refetch[i].have_rsp &&
+                   victim_idle(i))
+        victim_state[i] = VICTIM_READY;
+    end
+  endfunction
+
+  function amu_op refetch_add(int i);
+    amu_op op = mk(OP_ADD, SIZE_8B, addr_of(victim_line[i], 8 * $urandom_range(7)), rand64());
+    victim_refetch[i] = op;
+    victim_state[i] = VICTIM_REFETCH;
+    return op;
+  endfunction
+
+  // A line not held and with nothing in flight can only miss. One fetched
+  // again by a late request is written on the fast path instead.
+  function int answered_victim(bit held);
+    foreach (victim_line[i]) begin
+      if (victim_state[i] != VICTIM_ANSWERED) continue;
+      if (held ? victim_idle(i) : env.home.state_of(victim_line[i]) == HL_FREE) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic tracker_phase(amu_tracker_phase_t phase, line_addr_t hit_lines,
+                               line_addr_t chain_line[$], ref amu_tracker_figures_t figures,
+                               ref amu_hit_tally_t tally, ref string first_late,
+                               ref int unsigned first_late_cycles);
+    amu_op hits[$];
+    amu_op chain_ops[$];
+    int unsigned first;
+    int unsigned last;
+    int unsigned next_arrival;
+    int unsigned hit_turn = 0;
+
+    wait_rsp_credits_held(phase.name);
+    slot_kind.delete();
+    slot_chain.delete();
+    slot_op.delete();
+    snoop_taken.delete();
+    foreach (chain_open[j]) begin
+      chain_open[j].delete();
+      chain_planned[j] = 0;
+      chain_restart[j] = 1'b0;
+    end
+    refetch_planned = 0;
+    armed = -1;
+    first = env.cycle + PLACE_AHEAD;
+    last = first + phase.cycles;
+    slot_end = first;
+    next_arrival = first;
+    start_watch();
+
+    // placed stimulus, one port cycle per clock
+    while (env.cycle + PLACE_AHEAD < last) begin
+      int unsigned c = env.cycle + PLACE_AHEAD;
+      amu_op op = null;
+      int i;
+      extend_slots(phase, c + 1, figures);
+      update_victims(figures);
+      feed_snoops(phase, c, figures);
+
+      case (slot_kind[c])
+        SLOT_FAST: begin
+          int restart = -1;
+          foreach (chain_restart[j]) if (chain_restart[j] && restart < 0) restart = j;
+          i = answered_victim(1'b1);
+          if (slot_op.exists(c)) begin
+            op = slot_op[c];
+            slot_op.delete(c);
+          end else if (restart >= 0) begin
+            op = mk(OP_ADD, SIZE_8B, addr_of(chain_line[restart], 8 * $urandom_range(7)),
+                    rand64());
+            chain_open[restart].push_back(op);
+            chain_ops.push_back(op);
+            chain_restart[restart] = 1'b0;
+          end else if (i >= 0) op = refetch_add(i);
+          else if (cfg.sync_en && c >= next_arrival) begin
+            op = arrive(bar_id(TRACKER_BARRIER));
+            next_arrival = c + ARRIVAL_SPACING;
+          end else begin
+            op = hit_op(hit_lines + hit_turn % TRACKER_HIT_LINES, hit_turn);
+            hit_turn++;
+            hits.push_back(op);
+            figures.hits_sent++;
+          end
+          figures.fast_sent++;
+        end
+        // An ADD to a drained chain would take the fast path after a full
+        // run, so it waits for a fast-path slot of the next run.
+        SLOT_CHAIN: begin
+          int j = slot_chain[c];
+          int unsigned open = chain_unanswered(j);
+          chain_planned[j]--;
+          if (open == 0) chain_restart[j] = 1'b1;
+          else if (open < CHAIN_DEPTH) begin
+            op = mk(OP_ADD, SIZE_8B, addr_of(chain_line[j], 8 * $urandom_range(7)), rand64());
+            chain_open[j].push_back(op);
+            chain_ops.push_back(op);
+          end
+        end
+        SLOT_REFETCH: begin
+          refetch_planned--;
+          i = answered_victim(1'b0);
+          if (i >= 0) op = refetch_add(i);
+        end
+        default: ;
+      endcase
+      if (op != null) send_watched(op, c);
+
+      // a table op still waiting past the limit
+      foreach (chain_open[j, k])
+      if (chain_open[j][k].sent && env.cycle > chain_open[j][k].arrival + TABLE_OP_LIMIT &&
+            table_first_late == "")
+        table_first_late = $sformatf("%s: %s unanswered after %0d cycles in cycle %0d", phase.name,
+                                     chain_open[j][k].describe(), TABLE_OP_LIMIT, env.cycle);
+      figures.open_sum += env.home.snp_out.size();
+      if (env.home.snp_credits > int'(env.home.snp_plan.size()))
+        figures.unspent_sum += env.home.snp_credits - int'(env.home.snp_plan.size());
+      figures.cycles++;
+      @(env.tick);
+    end
+
+    // requests already placed ahead of their Snoops, then the drain
+    while (slot_op.size() != 0) begin
+      int unsigned c = env.cycle + PLACE_AHEAD;
+      if (slot_op.exists(c)) begin
+        send_watched(slot_op[c], c);
+        slot_op.delete(c);
+      end
+      @(env.tick);
+    end
+    wait_quiet();
+    wait_home_idle();
+    update_victims(figures);
+    stop_watch();
+    foreach (victim_state[i])
+    if (victim_state[i] == VICTIM_SNOOPED)
+      tb_fail($sformatf("%s: Snoop of line 0x%011h planned for cycle %0d not answered", phase.name,
+                        victim_line[i], victim_snoop[i]));
+
+    // figures
+    foreach (case_ops[k]) if (case_ops[k].arrival != case_ops[k].not_before) figures.slips++;
+    foreach (hits[k]) begin
+      int unsigned late_before = tally.late;
+      string where = $sformatf("%s, hit in cycle %0d", phase.name, hits[k].arrival);
+      tally_hit(tally, hits[k], where);
+      if (tally.late != late_before && first_late == "") begin
+        first_late = where;
+        first_late_cycles = hits[k].rsp_cycle - hits[k].arrival;
+      end
+    end
+    foreach (chain_ops[k]) begin
+      int unsigned latency = chain_ops[k].rsp_cycle - chain_ops[k].arrival;
+      figures.table_ops++;
+      if (latency > figures.table_worst) figures.table_worst = latency;
+      if (latency > TABLE_OP_LIMIT) begin
+        figures.table_late++;
+        if (table_first_late == "")
+          table_first_late = $sformatf("%s: %s answered after %0d cycles", phase.name,
+                                       chain_ops[k].describe(), latency);
+      end
+    end
+
+    // the pool held and dirty again
+    foreach (victim_state[i]) begin
+      if (victim_state[i] == VICTIM_ARMED) victim_state[i] = VICTIM_READY;
+      if (victim_state[i] == VICTIM_ANSWERED) send(refetch_add(i));
+    end
+    wait_quiet();
+    foreach (victim_state[i]) begin
+      if (victim_state[i] != VICTIM_REFETCH) continue;
+      wait_held(victim_line[i]);
+      victim_state[i] = VICTIM_READY;
+    end
+  endtask
+
+  function void add_figures(ref amu_tracker_figures_t total, input amu_tracker_figures_t phase);
+    total.cycles += phase.cycles;
+    total.snoops += phase.snoops;
+    total.waiting_snoops += phase.waiting_snoops;
+    total.carried += phase.carried;
+    total.table_ops += phase.table_ops;
+    total.table_late += phase.table_late;
+    total.open_sum += phase.open_sum;
+    total.unspent_sum += phase.unspent_sum;
+    total.slips += phase.slips;
+    total.runs += phase.runs;
+    total.fast_sent += phase.fast_sent;
+    total.hits_sent += phase.hits_sent;
+    if (phase.carried_worst > total.carried_worst) total.carried_worst = phase.carried_worst;
+    if (phase.snoop_worst > total.snoop_worst) total.snoop_worst = phase.snoop_worst;
+    if (phase.table_worst > total.table_worst) total.table_worst = phase.table_worst;
+  endfunction
+
+  function string tracker_text(amu_tracker_figures_t figures);
+    real cycles = (figures.cycles == 0) ? 1.0 : real'(figures.cycles);
+    return $sformatf(
+        {"%0d cycles, %0d runs, %0d fast-path requests of which %0d hits; %0d Snoops ",
+         "(%0d behind requests), %0.2f open and %0.2f credits unspent at the home on average, ",
+         "worst %0d cycles; %0d answers carried a request, worst request %0d cycles; ",
+         "%0d table ops, worst %0d cycles, %0d over %0d; ",
+         "%0d requests valid after their placed cycle"},
+        figures.cycles, figures.runs, figures.fast_sent, figures.hits_sent, figures.snoops,
+        figures.waiting_snoops, real'(figures.open_sum) / cycles,
+        real'(figures.unspent_sum) / cycles, figures.snoop_worst, figures.carried,
+        figures.carried_worst, figures.table_ops, figures.table_worst, figures.table_late,
+        TABLE_OP_LIMIT, figures.slips);
+  endfunction
+
+  task automatic test_snoop_trackers_beside_hits();
+    string test = "snoop_trackers_beside_hits";
+    int unsigned cycles = knob("CYCLES", 12000);
+    amu_tracker_phase_t phases[$];
+    line_addr_t hit_lines;
+    line_addr_t victims;
+    line_addr_t chain_line[$];
+    amu_tracker_figures_t total = '{default: 0};
+    amu_hit_tally_t hits = '{default: 0};
+    string first_late = "";
+    int unsigned first_late_cycles = 0;
+    int unsigned progress_before;
+    int unsigned since;
+    phases.push_back('{"runs of 7, gap 1", 7, 7, 1, 1, cycles * 2 / 5});
+    phases.push_back('{"runs of 7, gap 2", 7, 7, 2, 2, cycles * 3 / 10});
+    phases.push_back('{"runs of 3 to 6, gap 1", 3, 6, 1, 1, cycles * 3 / 10});
+
+    start();
+    need_snoop_credits();
+    env.sink.resize(RSP_CREDITS_HELD);
+    cfg.grant_latency_min = TABLE_GRANT_LATENCY;
+    cfg.grant_latency_max = TABLE_GRANT_LATENCY;
+    if (cfg.sync_en) bar_setup(bar_id(TRACKER_BARRIER), 1'b1, 3);
+
+    // held lines
+    hit_lines = fresh_block(TRACKER_HIT_LINES);
+    hold_by_add(hit_lines, TRACKER_HIT_LINES);
+    for (int unsigned j = 0; j < TRACKER_CHAINS; j++) chain_line.push_back(fresh_line());
+    foreach (chain_line[j]) hold_by_add(chain_line[j], 1);
+    victims = fresh_block(TRACKER_VICTIMS);
+    hold_by_add(victims, TRACKER_VICTIMS);
+    victim_line.delete();
+    victim_state.delete();
+    victim_snoop.delete();
+    victim_ops.delete();
+    victim_refetch.delete();
+    for (int unsigned i = 0; i < TRACKER_VICTIMS; i++) begin
+      victim_line.push_back(victims + i);
+      victim_state.push_back(VICTIM_READY);
+      victim_snoop.push_back(0);
+    end
+    table_first_late = "";
+    progress_before = env.model.progress_checks;
+    since = env.cycle;
+
+    foreach (phases[p]) begin
+      amu_tracker_figures_t figures = '{default: 0};
+      amu_hit_tally_t tally = '{default: 0};
+      tracker_phase(phases[p], hit_lines, chain_line, figures, tally, first_late,
+                    first_late_cycles);
+      $display("INFO %s: %s", phases[p].name, tracker_text(figures));
+      $display("INFO %s: %0d hits held to the target, worst %0d cycles, %0d late, %0d let off behind older responses, %0d not under the target's conditions",
+               phases[p].name, tally.held, tally.worst, tally.late, tally.let_off, tally.excluded);
+      add_figures(total, figures);
+      hits.held += tally.held;
+      hits.late += tally.late;
+      hits.let_off += tally.let_off;
+      hits.excluded += tally.excluded;
+      if (tally.worst > hits.worst) hits.worst = tally.worst;
+    end
+
+    check_still_held(hit_lines, TRACKER_HIT_LINES, since, test);
+    foreach (chain_line[j]) check_still_held(chain_line[j], 1, since, test);
+    $display("INFO %s: %s", test, tracker_text(total));
+    $display("INFO %s: %0d snoop answers checked by the model for a waiting op", test,
+             env.model.progress_checks - progress_before);
+    snoop_summary();
+    case_summary(test, hits);
+    tb_measure({test, "_worst_snoop_cycles"}, $sformatf("%0d", total.snoop_worst));
+    tb_measure({test, "_worst_table_op_cycles"}, $sformatf("%0d", total.table_worst));
+    tb_measure({test, "_worst_carried_request_cycles"}, $sformatf("%0d", total.carried_worst));
+    tb_measure({test, "_late_hits"}, $sformatf("%0d", hits.late));
+    finish();
+
+    if (total.snoop_worst > cfg.snoop_bound)
+      tb_fail($sformatf("a Snoop was answered after %0d cycles, bound %0d", total.snoop_worst,
+                        cfg.snoop_bound));
+    if (table_first_late != "")
+      tb_fail($sformatf("%0d table ops answered after more than %0d cycles, worst %0d; first: %s",
+                        total.table_late, TABLE_OP_LIMIT, total.table_worst, table_first_late));
+    if (hits.late != 0)
+      tb_fail($sformatf("%0d of %0d hits held to the target answered late, worst %0d cycles; first: %s, expected <= %0d cycles, seen %0d",
+                        hits.late, hits.held, hits.worst, first_late, HIT_TARGET,
+                        first_late_cycles));
+    if (hits.held == 0) tb_fail("no hit met the target's conditions");
+    if (total.snoops < TRACKER_MIN_SNOOPS)
+      tb_fail($sformatf("only %0d Snoops sent, expected %0d or more", total.snoops,
+                        TRACKER_MIN_SNOOPS));
+    if (total.carried == 0) tb_fail("no snoop answer had to carry a request");
+    if (total.table_ops == 0) tb_fail("no table op was sent");
+  endtask
