@@ -22,7 +22,7 @@ module amu_snoop_queue
 
   // Snoop valid on SNP in cycle s is answered on SRSP by cycle s + SNOOP_BOUND,
   // plus one cycle for each cycle in which we hold no SRSP credit.
-  localparam int unsigned SNOOP_BOUND = 200;
+  localparam int unsigned SNOOP_BOUND = 256;
   localparam int unsigned COUNT_W = $bits(snp_count_t);
 
   // CAPTURE

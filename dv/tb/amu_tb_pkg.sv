@@ -168,7 +168,7 @@ package amu_tb_pkg;
 
     // checks
     int unsigned watchdog_cycles = 20000;
-    int unsigned snoop_bound = 200;
+    int unsigned snoop_bound = 256;
   endclass
 
   typedef class amu_sync_rec;

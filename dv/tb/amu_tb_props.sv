@@ -9,7 +9,7 @@ module amu_tb_props
     parameter int unsigned FETCH_SLOTS = amu_pkg::FETCH_SLOTS,
     /* verilator lint_on VARHIDDEN */
     parameter int unsigned AGE_LIMIT = 50_000,  // cycles a request may wait for its response
-    parameter int unsigned SNOOP_BOUND = 200
+    parameter int unsigned SNOOP_BOUND = 256
 ) (
     input logic                clk_i,
     input logic                rst_ni,
