@@ -104,27 +104,35 @@ lines first, then round robin) and registers the line's head entry with the
 pick, so P2 starts its table read from a flop. P2 drives the issue and
 advances the head.
 
-The fast path takes E1 even when P2 holds an op, unless that op is firm. P2
-then keeps its op and P1 makes no pick, as under the snoop hold, and the op
-tries again in the next cycle. We hold the op in P2 instead of dropping it,
-because a dropped op goes back behind the round robin, where every one of
-its picks could meet a hit. The op in P2 is firm when any of these holds:
+Two things can claim E1 when a fast-path op reaches I2: the op in P2, of any
+kind, and the snoop hold (Snoop answer order). A line op on the fast path
+takes E1 from either claim. P2 then keeps its op and P1 makes no pick, and
+the op tries again in the next cycle. We hold the op in P2 instead of
+dropping it, because a dropped op goes back behind the round robin, where
+every one of its picks could meet a hit. One counter, ``yield_run_q``,
+counts the cycles in a row in which a line op took E1 from a claim. At 7
+(``HIT_YIELDS``) the claim is firm: the op in I2 appends to its chain, and
+the claim takes the cycle. Any cycle without such a yield clears the count.
+So every hit of a run of up to 7 hits on consecutive cycles answers in 6
+cycles, whatever waits, and the 8th and later hit of a longer run may not.
 
-- it has given way to 7 hits in a row (``HIT_YIELDS``), which bounds
-  the wait of every table op behind a run of hits
-- it is a side-chain op
-- it is on a snoop's path and has already given way once while on it.
-  The ops on a snoop's path are the forced op, the fill head of a line that
-  a snoop has closed, and any op while a snoop-first bit is set. One yield
-  each keeps the snoop bound (Hits beside fills and snoops).
+A barrier op or a decode error on the fast path takes E1 from the op in P2
+only as the first yield of a run, and it is not counted. Two of them ahead of
+a run of hits therefore leave the hits their 7 yields, and a run of yields
+is at most 8 cycles long. Such an op reads no line, so it passes the snoop
+hold freely.
 
-Other fill heads yield like any table op, and a snoop's lookup cycle and a
-fill waiting for its pick do not make the op in P2 firm.
+When the hold and the op in P2 both claim a cycle that no fast-path op
+takes, the hold wins it, unless it has already kept this same P2 op in such
+a cycle (``p2_turn_q``). The op then issues in spite of the hold, and its
+read makes the snoop raise the hold again. Without the turn, release reads
+of snoop trackers that are used again and again could take every cycle that
+hits leave and keep the op in P2, and the pick behind it, waiting without
+bound. An op in P2 therefore gives way for at most 8 + 1 + 8 = 17 cycles
+and issues in the next.
 
-A hit that meets a firm op appends to its chain and answers in 9 cycles or
-more. A yield is not a drop and is not counted as one. The decision reads
-flops and reductions of flops only, never the P2 head read or its FP hazard,
-so P2's decision does not feed I2's.
+The yield decision reads flops and reductions of flops only, never the P2
+head read or its FP hazard, so P2's decision does not feed I2's.
 
 The line records take every event in the cycle it happens, so I2, the snoop
 lookup, the evictor and the Grant and WbAck logic read them current. The pick
@@ -138,8 +146,8 @@ are therefore picked in the cycle they were before the bits lagged, and the
 snoop bound is unchanged.
 
 Because the pick may see a line one cycle late, P2 checks the picked line's
-record again. Under the snoop hold or a yield P2 keeps its op and issues
-nothing. Otherwise it issues only when the chain is not empty, the line may
+record again. Under a yield, or under the snoop hold without its turn, P2
+keeps its op and issues nothing. Otherwise it issues only when the chain is not empty, the line may
 issue (held or failed and not closed, or closed with its forced op or fill
 head waiting) and no FP add overlaps the op. Else it drops the op, which
 stays at the head of its chain. The fill head and the forced op pass a
@@ -154,6 +162,11 @@ close, and the release waits for them.
   are the two cycles in which the pick bits cannot yet show the pop, so no
   pick is spent on a line with nothing left to issue, and the bypass never
   meets an append to a chain that has just emptied.
+- Snooped lines are picked in batches. The snoop-first bits keep the lines
+  of the current batch, lowest slot first, until every one of them has been
+  picked or can no longer issue, and only then take the snooped lines that
+  waited meanwhile. A line of a low slot snooped again and again therefore
+  cannot hold back one of a higher slot.
 - Picks dropped in P2 are counted in simulation
   (``u_line_dir.u_line_chain.p2_drop_count_q``). ``cold_line_stream``
   reports the count.
@@ -242,7 +255,7 @@ Pipeline rules:
   did. No other op of the line issues before that write.
 - The read port serves the op read in E1 first, then a snoop release read,
   then a victim read. A snoop read therefore waits only for op reads, and
-  the snoop hold keeps that wait to 4 cycles (Snoop answer order).
+  the snoop hold bounds that wait (Snoop answer order).
 - A wait parks, and a write notifies the monitor, at the same stage and in
   program order, so a write right behind a wait always wakes it.
 - Nothing in the pipeline waits for a response credit. Completions go to the
@@ -266,32 +279,27 @@ Hits beside fills and snoops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A hit to a held line with nothing else outstanding answers in 6 cycles also
-while a fill or a snoop is under way on another line, or on the line of the
-op in P2. These rules give this:
+while a fill, a snoop or side-chain ops are under way on other lines, or on
+the line of the op in P2, as long as it is one of the first 7 hits of a run
+on consecutive cycles. These rules give this:
 
-- A fill head yields to hits like any other table op until a snoop closes
-  its line, and only a snoop-first bit makes the pick urgent. A Grant
-  therefore never makes the op in P2 firm in the cycle a hit reaches I2.
+- Every claim on E1 gives way to a hit for up to 7 cycles in a row: the op
+  in P2 whatever it is (table op, fill head, forced op, side-chain op) and
+  the snoop hold. A hit that takes E1 in the hold reads in the next cycle,
+  so the snoop raises the hold again until a hold cycle passes without such
+  an op (``SnoopHoldAgain``).
 - The tag CAM has a second search port, which serves the snoop lookup. The
   snoop key comes from the snoop capture register and the request key from
   the head register, so neither compare has a key mux. I1 waits in a snoop's
   lookup cycle only when its request is a line op to the snooped line. The
   evictor compares its candidate's tag with both keys.
-- An op on a snoop's path gives way to one fast-path op while on it and is
-  then firm until it leaves P2. Yields it made before it joined the path do
-  not count. The snoop hold neither counts as a yield nor ends the run. A
-  snoop's lookup cycle makes no op firm, because the classify counts an op
-  issued in the lookup cycle from the shadow of E1 to E5, which takes the
-  slot of the op that issued.
 - The classify forces the head of a held line with ops waiting when no op
   of the line is in flight and none issues in the classify cycle. It judges
   this from the op that does issue, P2's or I2's, not from P2's slot. An op
   of the line that stays in P2 in the classify cycle, because it gave way
   to a hit or the snoop hold stopped issue, is therefore forced. P2 keeps
-  it, as it is the head of its chain, and from the next cycle it is on the
-  snoop's path like any forced op. The classify cycle itself makes no op
-  firm. The answer still takes P2's op as one that may issue, so the snoop
-  waits for it in the drain.
+  it, as it is the head of its chain. The answer still takes P2's op as one
+  that may issue, so the snoop waits for it in the drain.
 
 A request to the snooped line waits a cycle in I1, so I2 never holds a
 request of the snooped line in the classify cycle, and I2's re-read sees the
@@ -318,61 +326,51 @@ a flop, which the 20 % input delay of the SDC leaves ample time for.
    * - a hit to a held line on the port from 4 cycles before C's Grant to 4
        after, 1 to 4 ops waiting on C, 8 lines held (``hit_beside_fill``)
      - 6
-   * - the hit that reaches I2 as C's fill head reaches P2, at every
-       position of a run of 12 hits to 12 held lines on consecutive cycles,
-       6 ops waiting on C, 40 lines held
-     - 6
-   * - every hit of such a run, the run starting from 14 cycles before C's
-       Grant to 3 after (``hit_run_beside_fill``)
+   * - every hit of a run of 12 hits on consecutive cycles, the run starting
+       from 14 cycles before C's Grant to 3 after (``hit_run_beside_fill``)
      - 11
    * - a hit to a held line on the port from 3 cycles before a Snoop of
        another held line to 8 after, 8 lines held (``hit_beside_snoop``)
      - 6
    * - a single hit from 3 cycles before a Snoop to 8 after, while 12 FP
-       adds issue from the table on another held line or on the snooped
-       line (``hit_beside_snoop_table``, ``hit_beside_snooped_table``)
+       adds or ADDs issue from the table on another held line or on the
+       snooped line (``hit_beside_snoop_table``, ``hit_beside_snooped_table``)
      - 6
-   * - the same while a chain of 12 ADDs issues on another line, the hit in
-       the snoop hold cycle (``hit_beside_snoop_table``, base build)
-     - 9
-   * - two hits on consecutive cycles from 3 cycles before a Snoop to 8
-       after, while 12 table ops issue on the snooped line
-       (``hit_pair_beside_snoop``)
-     - 9
+   * - single hits and pairs on consecutive cycles from 3 cycles before a
+       Snoop of a dirty line to 8 after, the Snoop from C's Grant to 25 after,
+       while 12 ADDs of C issue one per cycle, so the release read meets the
+       hold (``hit_beside_snoop_hold``)
+     - 6
+   * - pairs of hits beside a Snoop of C itself after its GrantAck
+       (``hit_pair_beside_snoop``, ``hit_pair_beside_snooped``)
+     - 6
+   * - a hit behind two barrier waits (default build) or two decode errors
+       (base build) beside a Snoop (``hit_behind_side_ops``)
+     - 6
+   * - every hit of runs of 2 to 7 hits on consecutive cycles from 3 cycles
+       before a Snoop to 8 after, beside each of the three cases above
+       (``hit_run_beside_snoop``)
+     - 6
 
-The second row was measured with a directed test of the same cases on the
-default build. The tests run on every build listed for them, with response
-credits always held.
+The tests run on the default and the base build, with response credits
+always held. The 8th and later hit of a run of more than 7 meets a claim
+that is firm, joins its own chain and answers later (``hit_run_beside_fill``
+and the list below).
 
 The other rules still hold:
 
-- Table ops. An op waits in P2 at most 7 cycles in a row behind hits, and
-  P1 is held while it yields. The limit is per op, so during a run the
-  table issues about one op in 7 cycles, and a fill head can keep its fill
-  buffer and GNT credit much longer than 7 cycles. With 8 Grants on
-  consecutive cycles at the start of a run of 40 hits, one ADD waiting on
-  each line, the fill heads answered 14, 21, 28, 35 and then 42 cycles after
-  their Grants. A run takes every request cycle, so no miss arrives during
-  it, and a Grant that finds every buffer busy waits at the home. The
-  cold-line stream has no hits and does not yield.
-- Snoop bound. A snooped line is still picked first. Each op on a snoop's
-  path can give way to one hit, and each such yield can delay the answer by
-  one cycle. On the path of the 16-cycle figure under Budgets, the op in P2
-  when the snoop-first bit is set can hold the pick back one cycle, and the
-  forced op or closed fill head can give way once, so that case takes 18.
-  Each of the three other snoop trackers can cost one pick or read cycle and
-  one yield of its own forced op, 6 in all, and three answers ahead cost 6.
-  We therefore state 30 cycles, within the 32 of the architecture. An op of
-  the snooped line that stays in P2 through the classify cycle, with nothing
-  of its line in flight, is forced there and issues two cycles after the
-  classify at the latest, or later only by a snoop hold. A forced op picked
-  after the classify issues two cycles after it at the earliest, so this
-  case stays within the forced op's figure. With an op of the line in
-  flight the op kept in P2 is not forced. It is dropped for the close in
-  the next cycle, and the op in flight is the one the line completes. The classify sets no snoop-first bit for a line
-  whose op is in P2, so the fill head of a closed line is on the snoop's
-  path by itself. A fill head that yielded before the Snoop arrived leaves
-  its line Filling with the head not issued, which is the forced-op case.
+- Table ops. An op in P2 gives way for at most 17 cycles (7 yields, one
+  cycle lost to the hold, 7 more yields, with a side-chain op ahead of
+  each run) and then issues. P1 is held while it yields, so during a run
+  the table issues about one op in 8 cycles, and a fill head can keep its
+  fill buffer and GNT credit for much longer than that. A run takes every
+  request cycle, so no miss arrives during it, and a Grant that finds
+  every buffer busy waits at the home. The cold-line stream has no hits
+  and does not yield.
+- Snoops. A snooped line is still picked first, in its batch, and its
+  forced op issues before the release. Its forced op and its release read
+  wait for cycles that hits leave, so the snoop bound is now set by the
+  hits (Budgets).
 - Fills. The fill head still issues ahead of every other op of its line,
   passes a close and writes all 512 bits in E5. Only its issue cycle moves.
 - Drain. The drain stops request credits, so a run ends within 8 requests,
@@ -382,39 +380,27 @@ The other rules still hold:
 
 The second search port costs 29,031 cells and 3,053 um2 in amu_tag_cam
 (``make synth`` of amu_line_dir alone, slow corner, before placement), about
-14 % of the line directory. Each tag flop drives two compares. The fill rule
-takes the 256-bit fill-ready OR out of the firm decision and adds one AND
-per line to the forced-op term, and the classify term is one 8-bit compare
-of two flops. The same-line compare takes three compares of 42 bits in
-amu_ports. Timed alone, the line directory keeps 201.7 ps at its worst
-endpoint and 929.1 ps to ``dec_ready_o``. The full-size figures are in
-Tresco-AMU results, section Synthesis.
+14 % of the line directory. Each tag flop drives two compares. The yield
+counter, the turn and the batch add a 3-bit counter, two flags, 256 batch
+terms in the pick and no search. The same-line compare takes three compares
+of 42 bits in amu_ports. The full-size figures are in Tresco-AMU results,
+section Synthesis.
 
-The design still misses 6 cycles in these cases:
-
-- A run of more than 7 hits on consecutive cycles while a table op waits in
-  P2. The hit that meets the op firm joins its own chain, and its op then
-  waits behind the same run. In the 12-hit run of ``hit_run_beside_fill``,
-  when C's fill head reaches P2 within the first 5 hits, the hit that meets
-  it after its seventh yield answers in 9 to 11 cycles. In runs of 40 hits
-  from C's Grant 4 hits missed, at 10 to 22 cycles. With 8 Grants on
-  consecutive cycles at the start of a 40-hit run 4 hits missed, at 21 to
-  42 cycles. Eight request credits carry a request in every cycle without
-  end (Tresco-AMU interface specification, Flow control), so a pipeline
-  that issues one op per cycle cannot serve every hit of such a run in 6
-  cycles and still issue the table op.
-- A hit that reaches I2 while the op in P2 is a side-chain op, or is on a
-  snoop's path and has already given way to a fast-path op. The op it gave
-  way to may be a hit or a barrier op in the cycle before, or in the cycle
-  before a snoop hold. The hit joins its chain and answers in 9 cycles or
-  more.
-- A hit that reaches I2 in a cycle of the snoop hold, which keeps E1 free
-  for a release read that has waited 2 cycles. It joins its chain too.
+The design misses 6 cycles for the 8th and later hit of a run of more than
+7 hits on consecutive cycles while a claim waits. The hit that meets the
+claim firm joins its own chain, and its op then waits behind the same run.
+In the 12-hit run of ``hit_run_beside_fill``, when C's fill head reaches P2
+within the first 5 hits, the hit that meets it after its seventh yield
+answers in 9 to 11 cycles. Eight request credits carry a request in every
+cycle without end (Tresco-AMU interface specification, Flow control), so a
+pipeline that issues one op per cycle cannot serve every hit of such a run
+in 6 cycles and still issue the table op.
 
 A limit of 15 yields passed the whole 12-hit run in a trial and left one hit
 in 18 of a long run at up to 24 cycles. It also held table ops back under
 barrier traffic long enough that ``barrier_setup_held`` missed its wake
-allowance by a cycle, so the limit stays at 7.
+allowance by a cycle, and each yield of a snoop's claims lengthens the snoop
+bound, so the limit stays at 7.
 
 We rejected these alternatives:
 
@@ -422,10 +408,11 @@ We rejected these alternatives:
   bank reads, two E5 writes and two completions, and the ALU loop, which is
   the critical path, would take a second set of forwarding sources. A fill
   head writes all 8 banks, so it could never pair with a hit.
+- Keeping a snoop's claims firm after one yield, which held the snoop bound
+  at 30 cycles. The second hit beside a snoop, and a hit in the hold cycle,
+  then answered in 9 cycles.
 - Issuing firm ops only in cycles with no hit in I2. Hits can arrive in every
   cycle, so such an op could wait without bound.
-- Moving the snoop lookup to a cycle in which I1 is free. That adds a cycle
-  to the snoop bound and saves none of the yields.
 - Holding a hit in I2 until a firm op has issued. I1 stalls behind it, and
   every later hit of the run slips a cycle.
 
@@ -730,13 +717,15 @@ SnpRespData ahead therefore costs it at most 3 cycles (pick, grant and
 flight), and a SnpResp ahead 1. Cycles in which a read ahead is refused the
 port cost nothing, because the SnpResp can go in them.
 
-A SnpRespData alone is on SRSP 7 cycles after it is ready: picked at once,
-the read refused for up to 4 cycles, granted, then 2 cycles to the port. A
-read that is loaded 3 or more cycles after its answer became ready sets the
-issue hold at once. E1 can then hold an op that needs a read in the next
-cycle only, and no victim read goes ahead of a snoop read, so the read is
-granted within 2 cycles of the load (``SnoopLateReadTwo``). Our read is
-therefore granted by the latest of:
+A SnpRespData alone is on SRSP 7 cycles after it is ready when no hit takes
+E1: picked at once, the read refused for up to 4 cycles, granted, then 2
+cycles to the port. A read that is loaded 3 or more cycles after its answer
+became ready sets the issue hold at once. Hits can then take the hold for up
+to 8 cycles in a row (a side-chain op and 7 hits), the op in P2 can take one
+cycle on its turn, and hits can take 8 more. The read is refused at most
+5 + 2 x 7 = 19 cycles in all (``SnoopReadWait``), and a hold that passes with
+no reading op in E1 is followed by the grant (``SnoopHeldReadGranted``).
+Without hits our read is granted by the latest of:
 
 - 5 cycles after our answer is ready
 - 2 cycles after the grant of the last read ahead, since our read then
@@ -744,12 +733,12 @@ therefore granted by the latest of:
 - 3 cycles after the pick of the last SnpResp ahead, since our read then
   loads in the next cycle
 
-The second term gives 2 cycles per SnpRespData ahead, as before the rule.
-The third is largest when the SnpResp has the two other answers ahead of it,
-at most 3 x 2 + 3 = 9 cycles after our answer is ready, which is within the
-second term's 5 + 2 x 3 = 11 for three answers ahead.
+The second term gives 2 cycles per SnpRespData ahead. The third is largest
+when the SnpResp has the two other answers ahead of it, at most 3 x 2 + 3 = 9
+cycles after our answer is ready, which is within the second term's
+5 + 2 x 3 = 11 for three answers ahead.
 
-.. list-table:: Ready to SRSP, cycles with an SRSP credit
+.. list-table:: Ready to SRSP without hits, cycles with an SRSP credit
    :header-rows: 1
    :widths: 22 20 34 24
 
@@ -766,7 +755,8 @@ second term's 5 + 2 x 3 = 11 for three answers ahead.
      - 3 for a SnpRespData, 1 for a SnpResp
      - 10
 
-The Budgets table takes these figures into the snoop bound.
+The Budgets table takes these figures, and the cycles that hits take, into
+the snoop bound.
 
 Coherent requester area
 -----------------------
@@ -1514,27 +1504,34 @@ Budgets
        build, counted from the Yosys elaboration (``scripts/flop_count.py``).
        ``idle_power`` measured 1.030 %, the same with 96 waits parked.
    * - snoop answered within a stated bound
-     - We state 30 cycles. A lone dirty snoop that needs its forced op takes
-       16 with no hit beside it: lookup 1, classify and force 1, pick and
-       issue 2, E1 to E5 5, the read port refused up to 4, read 1, answer on
-       the port 2. Hits can add 2, one yield of the op in P2 while the
-       snooped line waits for its pick and one of the forced op (Hits beside
-       fills and snoops), so 18. Each of the three other snoop trackers can
-       cost one pick or read cycle and one yield, 6 in all, and up to three
-       answers ahead of ours cost 2 cycles each, 6 in all.
-       A SnpRespData is not picked while an older SnpResp is ready, so
-       only answers ahead of ours delay it (Snoop answer order). A SnpResp
-       is on SRSP at most 10 cycles after it is ready, against 13 for
-       SnpRespData, so a clean line stays within the dirty line's figure,
-       at 27. Victim reads and GrantAcks add nothing to either figure,
-       because a snoop read goes ahead of every victim read and a GrantAck
-       only takes a cycle in which no answer can go. The fill head and the
-       forced op are picked from their Grant and classify events, so the
-       lagging pick bits add nothing to this. With the answer order in
-       place, ``snoop_bound`` measured 17 on the default build and 14 on
-       the small one, against 16 and 14 just before it, and
-       ``close_snoop_contended`` 19 (their lines of the ``make test`` list,
-       run alone).
+     - We state 256 cycles. Without hits a lone dirty snoop that needs its
+       forced op takes 16: lookup 1, classify and force 1, pick and issue 2,
+       E1 to E5 5, the read port refused up to 4, read 1, answer on the
+       port 2. With hits the snoop's work gets only the cycles they leave.
+       A claim gives way for at most 8 cycles in a row (a side-chain op and
+       7 hits), so while one waits a free cycle comes at least once in 9.
+       Each free cycle serves one claim: the op in P2 issues, or the hold
+       wins and the release read is granted in the next cycle. The hold
+       wins at most once for each op in P2.
+
+       Up to the issue of our forced op, 9 ops issue from P2: the op there
+       when our snoop-first bit is set, 3 forced ops of the batch ahead of
+       ours, 2 of trackers used again that finish before that batch has
+       gone and join ours ahead of us, 2 round-robin turns and ours. With a
+       hold win before each that is 18 free cycles. Then 3 release reads
+       ahead of ours and ours need a hold win each, after at most one turn
+       of the op in P2, 8 in all. The classify is 2 cycles after the Snoop,
+       and the first 18 free cycles fall at most 9 apart after it, 164
+       cycles. Our hold starts at most 8 cycles after our forced op issues,
+       and the other 8 free cycles follow at most 9 apart, 80. The grant and
+       the answer on the port take 3, and SnpResp answers ahead can take the
+       flit register for 6 (Snoop answer order). That is 253 cycles.
+
+       An abstract cycle model of the free cycles (four trackers used again
+       at once, hits in runs of 8 one free cycle apart, without the
+       round-robin turn), searched at random, gave 147 at worst.
+       ``snoop_bound`` measured 26 and ``snoop_trackers_beside_hits`` 24
+       (their lines of the ``make test`` list, run alone).
 
 Busy lines are bounded by the 128 entries plus the 40 lines in writeback, so
 with 256 lines there is always a line the evictor can take.

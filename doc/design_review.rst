@@ -16,8 +16,11 @@ RB2 in the review of the credit return and of the DR38 fix before their
 RTL. DR45 to DR48 were found after the release, HF1 to HF3 in the review
 of the DR46 fix before its RTL, and RV1 to RV7 in the review of the DR48
 fix before its RTL. DR49 was found by a test of that fix, and RF1 to RF3
-in a review of the DR49 fix after its RTL. D1 to D6 are places where the
-design departs from the architecture those cases were found against.
+in a review of the DR49 fix after its RTL. DR50 was found after the DR49
+fix, RS1 to RS4 in the review of the plan for its fix and RT1 to RT4 in a
+second review of the revised plan, both without the RTL. D1 to D6 are
+places where the design departs from the architecture those cases were
+found against.
 
 Tests are top-level tests unless marked (unit). A test marked not written yet
 does not exist, and its rule is already in the Tresco-AMU interface
@@ -579,7 +582,7 @@ its classify cycle and the one yield on a snoop's path modelled.
      - ``hit_latency_fp_background`` (6 cycles worst over the hits it holds
        to the target, seeds 1 to 6, default and small builds). Pipeline
        model, with yields of its own op and of other lines' ops. Assertions
-       ``YieldLimit``, ``FirmNotYielded``, ``YieldKeepsP2``,
+       ``YieldLimit``, ``FirmClaimWins``, ``YieldKeepsP2``,
        ``IssueSlotTrue``.
    * - HY1
      - Found in review of the DR41 fix. A yield in a snoop's lookup cycle
@@ -587,7 +590,7 @@ its classify cycle and the one yield on a snoop's path modelled.
        release waits a cycle longer for it.
      - medium
      - No yield in a snoop's lookup or classify cycle.
-     - ``snoop_bound``, ``snoop_races_hit``. Assertion ``FirmNotYielded``.
+     - ``snoop_bound``, ``snoop_races_hit``. Assertion ``FirmClaimWins``.
    * - HY2
      - Found in review of the DR41 fix. A barrier op or decode error with the
        side chain empty that meets an op in P2 would still join the side
@@ -596,7 +599,7 @@ its classify cycle and the one yield on a snoop's path modelled.
      - The fix already let a side-chain op with the side chain empty take E1
        from an op in P2 like a hit. The design notes now say so.
      - No test sends a barrier op or decode error into I2 while P2 holds an
-       op. Assertions ``OneIssue`` and ``FirmNotYielded``.
+       op. Assertions ``OneIssue`` and ``FirmClaimWins``.
    * - HY3
      - Found in review of the DR41 fix. A yield holds P1 as well, so a run
        of hits delays every table op, not only the one in P2, and an FP add
@@ -636,13 +639,18 @@ its classify cycle and the one yield on a snoop's path modelled.
      - As for DR41.
    * - D6
      - The architecture lets the forced op of a snooped line issue first, at
-       top priority, so a hit that meets it in P2 cannot answer within its
-       6 cycles (DR48).
+       top priority, and answers every snoop within 32 cycles, so a hit that
+       meets the forced op in P2 or the snoop hold cannot answer within its
+       6 cycles (DR48, DR50). Four snoops to held dirty lines, each with an
+       op waiting, beside runs of 7 hits one free cycle apart, leave the
+       snoops one cycle in 8. Their four forced ops alone need four such
+       cycles, so with one issue slot the last answer comes 35 cycles or
+       more after its Snoop, and 32 cycles and the hit target cannot both
+       hold.
      - high
-     - The forced op, and every other op on a snoop's path, gives way to one
-       fast-path op. The stated snoop bound rises from 25 to 30 cycles,
-       within the architecture's 32.
-     - As for DR48.
+     - Every claim on E1 gives way to up to 7 hits in a row (DR50), and the
+       stated snoop bound is 256 cycles.
+     - As for DR50.
    * - DR42
      - Found by ``make synth`` at full size. The request credit return
        followed the ingress pop in the same cycle, and the pop follows the
@@ -715,7 +723,7 @@ its classify cycle and the one yield on a snoop's path modelled.
        now state that priority.
      - ``snoop_during_drain`` (three or four dirty snoops with WriteBacks
        going out, default and small builds). Assertion
-       ``SnoopLateReadTwo``.
+       ``SnoopHeldReadGranted``.
    * - RB2
      - Found in review of the DR38 fix before the RTL. If a victim read
        counted as a line read for a SnpResp that gives up its line, or a
@@ -755,7 +763,7 @@ its classify cycle and the one yield on a snoop's path modelled.
        issue).
      - ``hit_beside_fill``, ``hit_beside_snoop``, ``hit_run_beside_fill``
        (known issue, 11 cycles worst). Pipeline model. Assertions
-       ``FirmNotYielded``, ``YieldLimit``, ``SnoopSameLineExact``.
+       ``FirmClaimWins``, ``YieldLimit``, ``SnoopSameLineExact``.
    * - HF1
      - Found in review of the DR46 fix before the RTL. With I1 no longer
        held in the lookup cycle, a hit to another line reaches I2 in the
@@ -818,7 +826,7 @@ its classify cycle and the one yield on a snoop's path modelled.
        30 cycles. DR49 refines the rule.
      - ``hit_beside_snoop_table``, ``hit_beside_snooped_table``.
        ``hit_pair_beside_snoop`` measures two hits on consecutive cycles.
-       Pipeline model. Assertion ``FirmNotYielded``.
+       Pipeline model. Assertion ``FirmClaimWins``.
    * - DR49
      - Found by ``hit_pair_beside_snoop`` on the first DR48 fix. A hit in a
        snoop's lookup cycle took E1 from the op of the snooped line in P2,
@@ -829,7 +837,7 @@ its classify cycle and the one yield on a snoop's path modelled.
        counts only the yields it made while on it. An op of the classified
        line that gives way is forced and joins the path in the next cycle.
      - ``hit_pair_beside_snoop`` (6 cycles on the default build). Assertion
-       ``FirmNotYielded``.
+       ``FirmClaimWins``.
    * - RF1
      - Found in review of the DR49 fix, after its RTL. The formal snoop
        proofs still had the depths of the 25-cycle bound, the same fault
@@ -852,6 +860,91 @@ its classify cycle and the one yield on a snoop's path modelled.
      - low
      - The text names the condition and the drop otherwise.
      - ``snoop_races_hit``, ``snoop_forward_progress``.
+   * - DR50
+     - Found after the DR49 fix, with 12 ADDs of line C issuing one per
+       cycle beside a Snoop of a dirty line V. A hit in the snoop hold cycle
+       did not take the fast path. A second hit on consecutive cycles met
+       the snooped line's forced op firm after its one yield. A hit behind
+       two barrier waits met the first of them firm in P2, because the hold
+       had pushed it into the side chain and side-chain ops were always
+       firm. Each hit joined its chain and answered in 9 cycles, on the
+       default and base builds.
+     - high
+     - One counter for the issue stage counts the cycles in a row in which
+       a hit took E1 from a claim, the op in P2 of any kind or the snoop
+       hold, and the claim is firm at 7. A hit in the hold makes the snoop
+       raise it again. A side-chain op takes E1 from P2 only as the first,
+       uncounted yield of a run. The hold and the op in P2 take the free
+       cycles in turn (RS1), snooped lines are picked in batches (RS1), and
+       P1 fills an empty P2 under the hold (RT1). The snoop bound is 256
+       cycles (D6).
+     - ``hit_beside_snoop_hold``, ``hit_pair_beside_snooped``,
+       ``hit_behind_side_ops``, ``hit_run_beside_snoop``, each failing before
+       the fix on both builds. ``snoop_trackers_beside_hits``,
+       ``snoop_bound``. Assertions ``FirmClaimWins``, ``YieldLimit``,
+       ``SideOpFirstYield``, ``HoldIssueOnTurn``, ``SnoopReadWait``,
+       ``SnoopHeldReadGranted``, ``BatchWhileAnySnooped``. Pipeline model.
+   * - RS1
+     - Found in review of the DR50 plan. With hits leaving one cycle in 8,
+       release reads of snoop trackers used again and again could take
+       every such cycle through the hold, so the op in P2, and the pick of
+       a snooped line behind it, waited without bound. Picking snooped
+       lines by lowest slot starved a higher slot the same way.
+     - high
+     - The hold wins a free cycle against an op in P2 at most once for that
+       op. Snooped lines are picked in batches.
+     - ``snoop_trackers_beside_hits``. Pipeline model. Assertion
+       ``BatchWhileAnySnooped``.
+   * - RS2
+     - Found in review of the DR50 plan. Its bound of about 91 cycles left
+       out reads ahead at 8 cycles each and trackers used again.
+     - medium
+     - The bound is derived again in the design notes (Budgets).
+     - Abstract cycle model of the free cycles, searched at random (147
+       cycles at worst against the stated 256).
+   * - RS3
+     - Found in review of the DR50 plan. No planned check had more than one
+       snoop beside a stream of hits, and the formal snoop tasks have one
+       line, so no hit.
+     - medium
+     - A directed test of four trackers used again beside runs of hits. The
+       formal tasks stay at one line, which the formal notes state.
+     - ``snoop_trackers_beside_hits``.
+   * - RS4
+     - Found in review of the DR50 plan. A barrier op in the hold reads
+       nothing, yet raised the hold again, and the read-wait assertion and
+       the answer-order figures assumed 4 cycles.
+     - low
+     - Only an op that reads raises the hold again. ``SnoopReadWait``
+       allows 5 + 2 x 7 cycles, and the notes give the figures with hits.
+     - Assertions ``SnoopReadWait``, ``SnoopHeldReadGranted``.
+   * - RT1
+     - Found in the second review. With P2 empty the hold also stopped the
+       pick, so a standing hold of used-again trackers kept a snooped
+       line's forced op out of P2 for good.
+     - high
+     - P1 picks into an empty P2 under the hold as well.
+     - ``snoop_trackers_beside_hits``. Cover point ``P2TurnInHold``.
+   * - RT2
+     - Found in the second review. Read as written, a barrier op after
+       every 6 hits cleared the yield counter, so the op in P2 never became
+       firm.
+     - medium
+     - A side-chain op takes E1 from P2 only while the counter is at 0 and
+       not in two cycles in a row.
+     - ``side_chain_meets_p2``. Assertion ``SideOpFirstYield``.
+   * - RT3
+     - Found in the second review. A fill head issued on its turn raised the
+       hold again though it reads nothing.
+     - low
+     - Only an op from P2 that reads raises the hold again.
+     - Assertion ``SnoopHeldReadGranted``.
+   * - RT4
+     - Found in the second review. The revised plan's bound was still too
+       low: each read ahead costs two free cycles under the turn.
+     - medium
+     - As for RS2.
+     - As for RS2.
    * - RV1
      - Found in review of the DR48 fix before the RTL. The notes forced
        only an op of the classified line that gave way to a hit. With the

@@ -231,8 +231,16 @@ Property 4, snoop bound
 ``snoop_answered_in_time``: the answer to a Snoop is valid on SRSP at most
 30 cycles after the Snoop was valid on SNP. The harness counts the cycles
 since the Snoop in which we held an SRSP credit, which is how the
-specification adds the cycles in which an SRSP beat waits for a credit. The
-bound is the specification's figure (``SNOOP_BOUND``).
+specification adds the cycles in which an SRSP beat waits for a credit.
+
+The specification states 256 cycles, most of which cover hits to other lines
+that take the issue slot from the snooped line's op and its release read. The
+snoop tasks address one line, so no request of another line reaches the fast
+path there, and their opcodes and aligned sizes give no decode errors. No
+claim on E1 gives way in these tasks, and they hold the snoop to 30 cycles
+(``SNOOP_BOUND``), a tighter figure than the specification's that keeps the
+depths within reach. The 256 cycles are derived in the design notes (Budgets)
+and checked in simulation, where the same property runs at 256 cycles.
 
 With credits held, a Snoop valid in cycle s fails the check in cycle s + 30
 if it is still unanswered, so a proof checks that Snoop only when cycle
@@ -429,6 +437,10 @@ What the proofs leave out
   snoop. Up to four snoops contend in the unit, and the specification derives
   its bound from that case. The ``snoop_bound`` test measures those cases in
   simulation, and the bound assertion runs in every test.
+- Hits and side-chain ops beside a snoop, which take the issue slot from its
+  forced op and its release read. They need a second line or a decode error.
+  ``hit_run_beside_snoop`` and ``snoop_trackers_beside_hits`` aim at these
+  cases in simulation.
 - A clean snoop answer held back by a younger SnpRespData. The snoop tasks
   address one line and allow one unanswered Snoop per line, so two snoops are
   never outstanding together at any depth. The ``snoop_answer_order`` test
@@ -474,7 +486,7 @@ per 16-bit lane and the number of give-backs its line has seen.
        ``SnoopAnswerMatchesLine`` and ``GivenDataMatchesWrites`` (every lane
        given back is the granted value or the result of its last write)
    * - 4
-     - ``SnoopAnsweredInTime``, 30 cycles plus the cycles without an SRSP
+     - ``SnoopAnsweredInTime``, 256 cycles plus the cycles without an SRSP
        credit
 
 The simulation home lets a competing requester write a line while we do not

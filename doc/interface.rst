@@ -895,14 +895,15 @@ SnpResp if it is clean.
        Snoop's cycle)
      - SnpResp at once, without a protocol error. The fetch goes on.
    * - Grant received, first op not yet issued
-     - The first op issues with the fill at top priority. The release follows
-       that op's line store write.
+     - The first op issues with the fill, ahead of waiting ops of lines not
+       snooped. The release follows that op's line store write.
    * - Grant received, first op in flight
      - The release follows that op's line store write.
    * - held, ops in flight
      - The release follows every op issued by the close.
    * - held, nothing in flight, ops waiting
-     - The oldest waiting op issues first, at top priority, then the release.
+     - The oldest waiting op issues first, ahead of waiting ops of lines not
+       snooped, then the release.
    * - held, nothing waiting
      - Released at once.
    * - being given back (picked for a WriteBack or Evict, no WbAck yet)
@@ -929,9 +930,12 @@ as our WriteBack or Evict of L arriving after it sent the Snoop and before it
 grants L to us again. That snoop is answered at once, and the waiting
 requests fetch L again after the WbAck.
 
-The snoop bound is 30 cycles, from the cycle a Snoop is valid on SNP to the
+The snoop bound is 256 cycles, from the cycle a Snoop is valid on SNP to the
 cycle its answer is valid on SRSP, while SRSP holds credits. Each cycle in
-that span in which we hold no SRSP credit adds one cycle to the bound.
+that span in which we hold no SRSP credit adds one cycle to the bound. Hits
+to other lines go ahead of a snooped line's op and of its release (Targets),
+and the bound covers hits in runs of up to 7 on consecutive cycles beside
+every snoop in progress.
 
 Registers
 ---------
@@ -1188,9 +1192,10 @@ fabric sends whenever it holds a request credit.
        parked on 32 keys of both kinds.
      - ``idle_power``
    * - snoop bound
-     - Snoop to response within the 30 cycles stated under Snoops, for every
-       snoop case.
-     - ``snoop_bound``
+     - Snoop to response within the 256 cycles stated under Snoops, for
+       every snoop case, and with all four snoop credits in use beside runs
+       of 7 hits.
+     - ``snoop_bound``, ``snoop_trackers_beside_hits``
 
 Decisions from the protocol models
 ----------------------------------
@@ -1230,13 +1235,12 @@ forced it listed in the protocol model notes:
 - A snooped held line with ops waiting and nothing in flight issues exactly
   one op before the release, and no op of that line issues after the close
   otherwise.
-- Lines with a snoop waiting issue first, then lines with a fill waiting,
-  each group by lowest slot, and then every other ready line in round robin.
-  A stream of fills therefore cannot hold back a release.
-  The models' first estimate of the worst case, made before hits could take
-  E1 beside a snoop, was 28 cycles. The 30 cycles stated above are derived
-  from the design as built, with at most four snoops in progress and hits
-  taking E1 beside them.
+- Lines with a snoop waiting issue first, in batches by lowest slot, then
+  lines with a fill waiting by lowest slot, and then every other ready line
+  in round robin. A stream of fills therefore cannot hold back a release,
+  and a line snooped again and again cannot hold back another snooped line.
+  The 256 cycles stated above are derived from the design as built, with at
+  most four snoops in progress and hits taking the issue slot beside them.
 - The home accepts a WriteBack or Evict that overtakes our GrantAck, may Retry
   any ReadUnique, and treats a ReadUnique from the current owner as an error.
 - Every GNT credit stands for a GrantAck queue entry as well as a fill

@@ -37,7 +37,7 @@ module amu_formal_tb
     parameter bit CHECK_ORDER = 1'b0,
     parameter bit CHECK_OWNERSHIP = 1'b0,
     parameter bit CHECK_SNOOP_BOUND = 1'b0,
-    parameter int unsigned SNOOP_BOUND = 30
+    parameter int unsigned SNOOP_BOUND = 30  // one line, no hit beside a snoop
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
