@@ -15,13 +15,20 @@ module amu_coh_credit
 
   credit_t count_q;
   credit_t count_d;
+  credit_t count_kept;  // count if nothing is spent
+  credit_t count_spent;  // count if one credit is spent
   logic    credit_in;
 
   // COUNT
-  assign credit_in = link_up_i && credit_i && (count_q != '1 || spend_i);
+  // The SRSP spend comes late from the snoop answer pick, so both counts are
+  // formed ahead from the count and the credit input, and the spend picks
+  // one. A spend always leaves room for a credit coming in.
+  assign credit_in   = link_up_i && credit_i && (count_q != '1 || spend_i);
+  assign count_kept  = count_q + credit_t'(link_up_i && credit_i && count_q != '1);
+  assign count_spent = count_q + credit_t'(link_up_i && credit_i) - credit_t'(1);
 
   always_comb begin
-    count_d = count_q + credit_t'(credit_in) - credit_t'(spend_i);
+    count_d = spend_i ? count_spent : count_kept;
     if (!link_up_i) begin
       count_d = '0;
     end
@@ -57,6 +64,8 @@ module amu_coh_credit
 
   // ASSERTIONS
   `AMU_ASSERT(a_credit_no_underflow, spend_i |-> count_q != '0)
+  `AMU_ASSERT(a_credit_count_step,
+              link_up_i |-> count_d == count_q + credit_t'(credit_in) - credit_t'(spend_i))
   `AMU_ASSERT(a_credit_no_overflow, (link_up_i && credit_i && !spend_i) |-> count_q != '1)
   `AMU_ASSERT_KNOWN(a_credit_in_known, credit_i)
   `AMU_ASSERT_KNOWN(a_credit_spend_known, spend_i)
