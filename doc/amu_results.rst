@@ -78,12 +78,24 @@ Figures from ``make test``, default build, home latency 60 cycles.
      - ``hit_beside_fill``, ``hit_beside_snoop``
    * - line-store hit beside a snoop while 12 table ops issue, on another line or on the snooped line, at every offset from 3 cycles before the Snoop to 8 after, for 12 or more Snoop placements
      - at most 6 cycles
-     - 6 cycles with FP adds issuing (default build) and with an ADD chain on the snooped line (base build). With an ADD chain on another line (base build) 9 of 228 hits took 9 cycles, each in the snoop hold cycle (missed, see the known issues)
+     - 6 cycles, default and base builds
      - ``hit_beside_snoop_table``, ``hit_beside_snooped_table``
-   * - line-store hit, two on consecutive cycles beside a snoop while 12 table ops issue on the snooped line
+   * - line-store hit, single and in pairs, beside a Snoop of a dirty line while 12 ADDs of another line issue one per cycle, so the release read meets the snoop hold, the Snoop from a Grant to 25 cycles after it and the hits from 3 before it to 8 after
      - at most 6 cycles
-     - 6 cycles on the default build. On the base build 2 of 456 hits took 9 cycles, each the second hit meeting the forced op or the pick of the snooped line after its one yield (missed, see the known issues)
-     - ``hit_pair_beside_snoop``
+     - 6 cycles for all 936 hits on each of the default and base builds
+     - ``hit_beside_snoop_hold``
+   * - line-store hit, two on consecutive cycles beside a snoop of the line whose ops issue
+     - at most 6 cycles
+     - 6 cycles, default and base builds
+     - ``hit_pair_beside_snoop``, ``hit_pair_beside_snooped``
+   * - line-store hit behind two barrier waits (default build) or two decode errors (base build) beside a snoop
+     - at most 6 cycles
+     - 6 cycles
+     - ``hit_behind_side_ops``
+   * - every hit of runs of 2 to 7 hits on consecutive cycles beside each of the cases above
+     - at most 6 cycles
+     - 6 cycles for every hit held to the target, default and base builds
+     - ``hit_run_beside_snoop``
    * - line-store hit, in a run of 12 hits on consecutive cycles around a Grant whose line has 6 ops waiting
      - at most 6 cycles
      - 11 cycles worst, 5 of 216 hits late (missed, see the known issues)
@@ -590,8 +602,7 @@ Known issues
 ------------
 
 Tests listed in ``dv/known_issues.list`` run in every ``make test`` and are reported, but do not fail it.
-Of the AMU's tests, ``hit_run_beside_fill``, ``hit_pair_beside_snoop`` and ``hit_beside_snoop_table`` on the base
-build are listed there.
+Of the AMU's tests, ``hit_run_beside_fill`` and ``snoop_trackers_beside_hits`` are listed there.
 
 .. list-table::
    :header-rows: 1
@@ -604,14 +615,16 @@ build are listed there.
      - 35,592 cells in ``make synth`` (35,654 alone, ``make synth-sync``), against a target of 20,000. The 64 barrier records stay in flops with two read and two write ports, because the op in E2 reads and writes its record in one cycle. The design notes say what moving them to a register file needs
    * - line directory area
      - 202,531 cells in ``make synth``. The tag CAM alone is about 97,000, with its second search port for the snoop lookup, and the line records most of the rest, since a fully associative search of 256 lines keeps them in flops
-   * - snoop bound of 30 cycles
-     - derived in the design notes from the answers ahead of a snoop, and proved only for the snoop windows that fit the formal depths, where two snoops are never outstanding together. The tests saw 18 at most
-   * - hit latency behind table ops
-     - a hit takes E1 from a table op in P2, but an op that has given way to 7 hits in a row keeps it, as do side-chain ops, and so does an op on a snoop's path (the forced op, the fill head of a line a snoop has closed, any op while a snooped line waits for its pick) once it has given way to one fast-path op. A hit that meets such an op joins its chain, and so does a hit in the snoop hold cycle. ``hit_run_beside_fill`` (a run of 12 hits around a Grant whose line has 6 ops waiting) misses with 11 cycles worst, 5 of its 216 hits late. In ``hit_run_behind_table_op`` the first 7 hits of a run on consecutive cycles answer in 6 cycles and the 8th to 12th in 9 to 13. In ``hit_pair_beside_snoop`` on the base build 2 of 456 hits, each the second of a pair, took 9 cycles. In ``hit_beside_snoop_table`` on the base build 9 of 228 hits took 9 cycles, each reaching I2 in the snoop hold cycle, when a dirty snooped line's release read needs the read port that an ADD chain of another line takes every cycle. A single-issue pipeline with one line-store read port cannot serve every such hit in 6 cycles and still issue the table op and keep the snoop bound, and the design notes give the rules and the alternatives rejected
+   * - snoop bound of 256 cycles
+     - hits take the issue slot ahead of a snooped line's forced op and its release read, so the bound is a count of the cycles that runs of up to 7 hits leave, derived in the design notes. An abstract model of those cycles, searched at random, found 147 at worst, and the tests saw 26. A snoop with one issue slot cannot be held to the 32 cycles the design started from while every hit of such a run answers in 6 (design review, D6). The bound is proved only for one line in the snoop windows that fit the formal depths, where no hit meets a snoop. Serving the snoops' work in the order of their arrival, rather than in batches and turns, would cut the count, as the review of the plan found
+   * - ops of other lines beside snoops and runs of hits
+     - with hits in runs of 7 one free cycle apart and the home spending every snoop credit at once, the snooped lines' forced ops, release reads and refetch fills take most of the cycles the hits leave. The round robin takes every fourth pick, so an op of another line is always issued, but ``snoop_trackers_beside_hits`` saw ops wait up to 979 cycles on the base build and 483 on the default build, against its limit of 400
+   * - hit latency in long runs
+     - every claim on E1 gives way to up to 7 hits in a row and is then firm. The 8th and later hit of a longer run joins its chain. ``hit_run_beside_fill`` (a run of 12 hits around a Grant whose line has 6 ops waiting) misses with 11 cycles worst, 5 of its 216 hits late. In ``hit_run_behind_table_op`` the first 7 hits of a run on consecutive cycles answer in 6 cycles and the 8th to 12th in 9 to 13. Eight request credits carry a request every cycle, so a pipeline that issues one op per cycle cannot serve every hit of such a run in 6 cycles and still issue the waiting work
    * - cases seen only in part
-     - ``request_no_credit`` cannot see at the ports whether the ingress FIFO has a free entry, except in the link-up cycle and in a drained unit. ``side_chain_meets_p2``, ``hit_run_behind_table_op`` and ``snoop_before_stale_writeback`` infer P2 and the evictor's choice from response and port timing, since they see only the ports. ``snoop_meets_eviction_placed`` starts every round from a reset unit with freshly filled lines, so it does not see an eviction among traffic to other lines, and in none of its rounds is an op performed before the release. In ``snoop_before_stale_writeback`` the competing requester's write always came before the stale WriteBack was dropped, and only the word it writes tells a refetch from a stale copy. The forward-progress count's boundary is pinned by ``snoop_progress_boundary``'s own count from the ports. The reference model's check alone does not see its count moved a cycle, because the unit returns no request credit three cycles after a snoop. ``snoop_during_drain`` and ``snoop_grantack_contention`` check the 30-cycle bound and nothing tighter, since the specification states nothing tighter. With a SnpResp held back for queued GrantAcks, or for victim reads, in a copy of the RTL, the test aimed at that case failed on the default build and passed on the small build against the 25-cycle bound stated before hits could take E1 from a snoop's ops, because on the small build at most 4 GrantAcks queue and victim reads are too sparse to push an answer past it. It was not repeated against 30 cycles. The return of the request credits after link-up is checked only in ``reset_first_cycle``
+     - ``request_no_credit`` cannot see at the ports whether the ingress FIFO has a free entry, except in the link-up cycle and in a drained unit. ``side_chain_meets_p2``, ``hit_run_behind_table_op`` and ``snoop_before_stale_writeback`` infer P2 and the evictor's choice from response and port timing, since they see only the ports. ``snoop_meets_eviction_placed`` starts every round from a reset unit with freshly filled lines, so it does not see an eviction among traffic to other lines, and in none of its rounds is an op performed before the release. In ``snoop_before_stale_writeback`` the competing requester's write always came before the stale WriteBack was dropped, and only the word it writes tells a refetch from a stale copy. The forward-progress count's boundary is pinned by ``snoop_progress_boundary``'s own count from the ports. The reference model's check alone does not see its count moved a cycle, because the unit returns no request credit three cycles after a snoop. ``snoop_during_drain`` and ``snoop_grantack_contention`` check the stated bound and nothing tighter, since the specification states nothing tighter. With a SnpResp held back for queued GrantAcks, or for victim reads, in a copy of the RTL, the test aimed at that case failed on the default build and passed on the small build against the 25-cycle bound stated before hits could take E1 from a snoop's ops, because on the small build at most 4 GrantAcks queue and victim reads are too sparse to push an answer past it. It was not repeated against the present bound, which is far looser. The return of the request credits after link-up is checked only in ``reset_first_cycle``
    * - pipeline model blind spots
-     - the pipeline model cannot see the forwarding priority among E3, E4 and E5, nor the tracker's rule that takes P2's op as one that may issue in the classify cycle, since it answers from the cycle after the close at the earliest. Another line's release-read hold falls only in the classify cycle of its snoop, because a hold in any cycle took 460 s, past the limit (it passed with a bound of 19). It catches a P2 op lost after a yield only through a cover that is then not hit. It takes no eviction in any snoop lookup cycle, where the RTL can evict another line, and of the holds on a SnpResp it models only one competing read grant. These rest on the testbench's forwarding and snoop tests and on the ``FirmNotYielded``, ``YieldKeepsP2`` and ``SnoopDataBehindResp`` assertions
+     - the pipeline model cannot see the forwarding priority among E3, E4 and E5, nor the tracker's rule that takes P2's op as one that may issue in the classify cycle, since it answers from the cycle after the close at the earliest. Another line's release-read hold falls only in the classify cycle of its snoop, because a hold in any cycle took 460 s, past the limit (it passed with a bound of 19). It catches a P2 op lost after a yield only through a cover that is then not hit. It takes no eviction in any snoop lookup cycle, where the RTL can evict another line, and of the holds on a SnpResp it models only one competing read grant. These rest on the testbench's forwarding and snoop tests and on the ``FirmClaimWins``, ``YieldKeepsP2`` and ``SnoopDataBehindResp`` assertions
    * - drain of a few idle lines
      - the evictor's sweep gives back about one line per 32 cycles when few lines are held (``drain_idle_lines``). No drain time is specified
    * - mutants

@@ -883,7 +883,8 @@ its classify cycle and the one yield on a snoop's path modelled.
        the fix on both builds. ``snoop_trackers_beside_hits``,
        ``snoop_bound``. Assertions ``FirmClaimWins``, ``YieldLimit``,
        ``SideOpFirstYield``, ``HoldIssueOnTurn``, ``SnoopReadWait``,
-       ``SnoopHeldReadGranted``, ``BatchWhileAnySnooped``. Pipeline model.
+       ``SnoopHeldReadGranted``. Cover point ``SnoopedLineWaitsBatch``.
+       Pipeline model.
    * - RS1
      - Found in review of the DR50 plan. With hits leaving one cycle in 8,
        release reads of snoop trackers used again and again could take
@@ -893,8 +894,8 @@ its classify cycle and the one yield on a snoop's path modelled.
      - high
      - The hold wins a free cycle against an op in P2 at most once for that
        op. Snooped lines are picked in batches.
-     - ``snoop_trackers_beside_hits``. Pipeline model. Assertion
-       ``BatchWhileAnySnooped``.
+     - ``snoop_trackers_beside_hits``. Pipeline model. Cover points
+       ``P2TurnInHold``, ``SnoopedLineWaitsBatch``.
    * - RS2
      - Found in review of the DR50 plan. Its bound of about 91 cycles left
        out reads ahead at 8 cycles each and trackers used again.

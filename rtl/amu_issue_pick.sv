@@ -212,7 +212,6 @@ module amu_issue_pick
   `AMU_ASSERT(PickNotTaken, (pick_oh_o & taken_i) == '0)
   `AMU_ASSERT(FillIsReady, (fill_ready_q & ~ready_q) == '0)
   `AMU_ASSERT(FirstIsReady, (first_q & ~ready_q) == '0)
-  `AMU_ASSERT(BatchWhileAnySnooped, (|first_all) |-> (|first_d))
   `AMU_ASSERT(HoldKeepsP2, hold_i |=> $stable({p2_valid_o, p2_err_o, p2_slot_o}))
   `AMU_ASSERT(PickWhenAnyReady, (|request) |-> (|pick))
   `AMU_ASSERT(

@@ -237,10 +237,11 @@ module amu_line_chain
   // line op on the fast path takes E1 from either until they have given way
   // HIT_YIELDS cycles in a row, and the claim is then firm. P2 keeps its op
   // and P1 makes no pick while P2 yields. P1 picks into an empty P2 in the
-  // hold as well. A line op that takes E1 in the hold and reads in the next
-  // cycle makes the snoop raise the hold again. A side-chain op takes E1 from the op in P2 only as the first of a run of
-  // yields and is not counted, so it never uses up the yields that hits
-  // need. It reads nothing and may pass the hold.
+  // hold as well. A line op that takes E1 in the hold reads in the next
+  // cycle, so the snoop raises the hold again. A side-chain op takes E1 from
+  // the op in P2 only as the first yield of a run and is not counted, so it
+  // never uses up the yields that hits need. It reads nothing and may pass
+  // the hold.
   //
   // The hold and the op in P2 take the cycles left to them in turn. Without
   // the turn a stream of release reads from reused snoop trackers could take
@@ -317,8 +318,8 @@ module amu_line_chain
   // P2 HEAD REGISTER
   // The head entry of the line going to P2 is taken here, so that P2 reads
   // the table from a flop. A line picked while its P2 op issues takes the
-  // next entry read in this cycle. During a hold the line in P2 is the one
-  // going to P2.
+  // next entry read in this cycle. While P2 keeps its op, the line in P2 is
+  // the one going to P2.
   logic   [LINES-1:0] next_p2_oh;
   logic               next_p2_err;
   entry_t             picked_head;
@@ -644,7 +645,7 @@ module amu_line_chain
   `AMU_COVER(ForcedOpYields, p2_yield && (|(p2_oh_q & forced_q_i)))
   `AMU_COVER(SideOpYields, p2_yield && p2_err)
   `AMU_COVER(SideOpPassesHold, hold_i && i2_fast && i2_side_i)
-  `AMU_COVER(HitTakesHold, hold_yield_o && !i2_side_i)
+  `AMU_COVER(HitTakesHold, hold_i && i2_fast && !i2_side_i)
   `AMU_COVER(HoldFirm, hold_i && e1_firm && i2_fast_want)
   `AMU_COVER(P2TurnInHold, hold_i && p2_go)
   `AMU_COVER(SameLinePickedTwice, p2_line && pick_oh[p2_slot])
