@@ -46,23 +46,21 @@ reachable.
      - 56 s
      - no error
    * - ``amu_pipeline``
-     - 343,776
-     - 2,378,506
-     - 212 s
+     - 630,304
+     - 4,206,699
+     - 252 s
      - no error
 
 Run times are wall clock, as printed by ``make model``, for the verifier
 alone. The ``amu_protocol`` row is from ``make model MODELS="amu_pipeline
 amu_protocol"`` before the last change to the pipeline model, and the
 ``amu_pipeline`` row from ``make model MODELS=amu_pipeline`` after it, on a
-machine running a layout on four of its eight cores. The
-liveness pass runs on one thread and takes about four fifths of the pipeline
-run. Before the reductions described under
-`Reductions`_, the pipeline model reached 541,880 states and ran past the
-limit under load. After them, with the release a cycle after the answer, the
-yield of an op in P2 to a hit, the eviction request register, the rules of
-`Hits that take E1 from P2`_ and the `Snoop classify`_ in its own cycle, it
-reaches the 343,776 states above.
+machine running a layout beside it. With a synthesis running as well (load
+average 13) the same model took 277 s, so it is less than half a minute
+inside the limit under heavy load. The liveness pass runs on one thread and
+takes about four fifths of the pipeline run. The pipeline model runs at
+HIT_YIELDS = 2 and SNOOP_BOUND = 27 (see `Hits, the issue hold and
+turns`_) to stay inside the limit.
 
 Protocol model
 --------------
@@ -209,8 +207,8 @@ Every register holds what the architecture gives it:
   vector loaded at its end.
 * P2 checking the picked line's record of its own cycle and issuing the
   registered head entry, or dropping the op, which stays at the head. Under
-  a yield or the issue hold P2 keeps its op and its yield count, and P1
-  makes no pick.
+  a yield or the issue hold P2 keeps its op and P1 makes no pick, except on
+  the turn of the op in P2.
 * E1 line store read (read-old), E2 forwarding from E3, E4, E5 and the retire
   register and the ALU, E3 response and entry release, E5 write and line
   event.
@@ -224,8 +222,8 @@ Every register holds what the architecture gives it:
 * Snoop lookup on its own CAM port (a request in I1 to the snooped line
   waits), and the classify in the next cycle, which closes the line, sets
   its forced op and loads its snoop-first bit (see `Snoop classify`_). Then
-  the release read on the read port (op reads first, a release read that
-  has waited 3 cycles holds issue for one cycle) and the answer.
+  the release read on the read port (op reads first, and a release read
+  that has waited 3 cycles holds issue) and the answer.
 * The release, as in the snoop tracker's SENT phase. A closed line that has
   been answered stays closed for one more cycle and is given up in the
   cycle after its answer (SnpResp) or after its release read (SnpRespData),
@@ -238,94 +236,101 @@ Every register holds what the architecture gives it:
 
 Sizes: 2 line slots, 3 entries, one line address. Other lines are abstracted
 as inputs: a line in the same priority class as ours that P1 serves in turn,
-a fast-path hit of another line that takes E1 and the read port when P2 is
-empty or its op yields (see below), a snoop
-to another line that takes the CAM port, the issue hold of a release read
-of another line (see `Snoop classify`_), and a line read for the answer of
-another line. The last one is granted only in a cycle in which E1 needs no
-read and a SnpResp that gives up our line is ready, which it then holds back
-by one cycle, and at most once per snoop of our line (see `Snoop answer
-order`_). A further input drops the P2 op in a
-cycle in which an op of the same line is in E1, which stands for the hold
-behind an FP add on the same lanes. Values are modulo 2 and sequence
-numbers modulo 4. Ops with an even sequence number increment the word and the
-others write nothing, so runs hold both clean and dirty lines and two writers
-can be in flight for forwarding.
+a fast-path hit of another line that takes E1 and the read port unless E1 is
+claimed and the claim is firm, a snoop to another line that takes the CAM
+port, the issue hold of a release read of another line (see `Hits, the issue
+hold and turns`_), and a line read for the answer of another line. The last
+one is granted only in a cycle in which E1 needs no read and a SnpResp that
+gives up our line is ready, which it then holds back by one cycle, and at
+most once per snoop of our line (see `Snoop answer order`_). A further input
+drops the P2 op in a cycle in which an op of the same line is in E1, which
+stands for the hold behind an FP add on the same lanes. Values are modulo 2
+and sequence numbers modulo 4. Ops with an even sequence number increment
+the word and the others write nothing, so runs hold both clean and dirty
+lines and two writers can be in flight for forwarding.
 
-Hits that take E1 from P2
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Hits, the issue hold and turns
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A fast-path hit in I2 takes E1 from the op in P2 unless that op is firm, as
-the design notes give it. The op then yields: P2 keeps its line and head
-entry, P1 makes no pick, the round robin is held, and the op tries again in
-the next cycle. The model has three kinds of yield:
+E1 takes one op per cycle, and two claims compete with a fast-path hit in
+I2 for it: the op in P2, of our line or of another, and the issue hold of a
+release read. A hit takes E1 from either claim unless the claim is firm.
+The claim then yields. P2 keeps its line and head entry, P1 makes no pick
+and the round robin is held. One counter for the whole issue stage
+(``yield_run``) counts the cycles in a row in which a hit took E1 from a
+claim, and a cycle without such a yield clears it. At HIT_YIELDS the claim
+is firm, and a hit in I2 appends to its chain. Every op in P2 counts alike,
+so the forced op, the fill head of a closed line and an op picked while a
+snoop-first bit is set have no rule of their own. The model has these
+yields:
 
-* a hit of another line (the fast-path input) takes E1 from our op in P2,
-* our own hit takes E1 from the op of another line in P2,
+* a hit of another line (the fast-path input) takes E1 from our op in P2 or
+  from the hold,
+* our own hit takes E1 from the op of another line in P2 or from the hold,
 * a hit of another line takes E1 from the op of another line in P2, which
   our line sees only as a cycle in which P1 makes no pick.
 
-Our op in P2 is firm when it has yielded HIT_YIELDS = 7 times in a row, or
-when it is on a snoop's path and has already yielded while on it in this
-stay in P2 (``p2_path_yielded``). The ops on a snoop's path are our forced
-op, our fill head once a snoop has closed our line, and any op while the
-pick bit of a closed line is set (``ready_first`` of a slot whose snoop has
-closed it). Each of them can therefore give way to one hit on the path,
-whatever it yielded before. An op of our line in its snoop's classify cycle
-is not on the path. When it yields there, the classify forces it, and it is
-on the path from the next cycle. A snoop's lookup cycle makes nothing firm,
-our fill head yields like any other op until a snoop closes the line, and a
-fill waiting for its pick makes nothing firm. The count is kept exactly for
-our op. The issue hold neither counts as a yield nor clears the count, and
-every other cycle without a yield clears it. No hit takes E1 under the hold.
-The snoop lookup has its own CAM port, so a request in I1 waits only when it
-is to the snooped line, and the evictor leaves the looked-up line and the
-classified line alone.
+A release read of our dirty snooped line that has been refused the port for
+3 cycles holds issue. A hit that takes E1 under the hold reads the line
+store in the next cycle and refuses the read again, so the hold is raised
+again in that cycle. The read is granted in the cycle after a hold cycle in
+which no line op entered E1. The hold of another line's release read is an
+input, and it is raised again in the same way while line ops enter E1
+under it.
 
-For an op of another line, the rules that belong to that line (its fill
-head, forced op or side-chain op, and its own snoop's path) cannot be seen
-from our line. A further input, ``firm``, decides whether our hit may take E1
-from such an op, and a hit of another line takes it only when the fast-path
-input says so. Our snooped line's pick bit puts that op on our snoop's path
-too, so its yields are counted, but only up to 1, which is all the path rule
-reads. Off the path it may yield in any number of cycles in a row. This only
-adds runs to those of the RTL, and it keeps the state count down. Before the
-one-yield rule, with that count kept to 7 as well, the model reached 444,012
-states and ran for 222 s while another model run shared the cores, and with
-a limit of 3 instead of 7 it still reached 389,764 states in 186 s. Both
-passed with no error.
+In a hold cycle that no hit takes, the hold wins over the op in P2 and sets
+``p2_turn``. In the next such cycle with the same op in P2 the op has its
+turn. It issues in spite of the hold and P1 picks as usual. The flag clears
+whenever P2 takes a new op. A line op that issues on its turn reads in E1
+in the next cycle, so the hold is raised again, as after a hit. The issue
+is not a yield and clears the counter. The switch ``HOLD_TURNS`` holds the
+turn.
 
-Before this change a hit of another line could also take E1 in a cycle in
-which our P2 op was dropped. The design has no such cycle: an op that meets
-a hit either yields or is firm and keeps E1, and the hit then goes to its own
-chain. The model now gives E1 to a hit of another line only when P2 is empty
-or its op yields.
+Another line's hold starts in the classify cycle of our snoop and in every
+cycle in which our forced op in P2 meets a firm claim, as often as that
+happens. The second case is the one in which, without turns, holds of other
+lines keep the forced op from issuing at all. With ``OTHER_HOLD_ANYWHERE``
+set, the hold may start in any cycle of our snoop in which no hold is on,
+at most 3 times (once for each other snoop tracker) in one unbroken run of
+hold cycles. That copy is too large for the limit, and we ran it as a
+scratch run (see Checks below).
 
-The assertion that no op yields more than HIT_YIELDS times in a row
-restates the rule. What checks the yield is every property below, now with
-yields in the runs, and the deliberate bugs under `Deliberate test bugs`_
-show that a wrong yield is reported. The one yield on a snoop's path raises
-the model's snoop bound from 15 to 18 cycles, as the worst case under
-Checks below shows.
+The model runs with HIT_YIELDS = 2, against 7 in the design, to stay inside
+the limit. A release read then waits at most 4 + HIT_YIELDS cycles: 3
+before the hold, the first hold cycle, and HIT_YIELDS hits under the hold.
+An assertion at the read checks this and the cover ``release read waited
+4 + HIT_YIELDS cycles`` shows that it is reached. The design allows 5 + 2 x
+HIT_YIELDS, because the op in P2 can already be due its turn when our hold
+starts, and then issues once between two runs of hits. In the model the
+flag is only set in a hold cycle in which no op enters E1, and the port is
+then free for our read in the next cycle, because the model leaves out the
+read of the line that held. The longer wait is therefore not reached.
 
-These covers show that the new cases are reached:
+These covers show that the cases are reached:
 
-* ``the classified line's op yields in the classify cycle``
-* ``issue hold in the classify cycle with the line's op in P2``
-* ``classify forces the line's op that stays in P2``
-* ``forced op yields once`` and ``fill head of a closed line yields once``
-* ``our op yields while a snoop-first bit is set`` and ``op of another line
-  yields while a snoop-first bit is set``
-* ``issue hold with our op in P2 after a yield``
+* ``the hold keeps our op in P2 once`` and ``the hold keeps an op of another
+  line in P2 once``
+* ``our forced op issues on its turn`` and ``another line's hold raised
+  again by an op on its turn``
+* ``hit of another line takes E1 under our release read's hold`` and ``our
+  hit takes E1 under another line's hold``
+* ``a run of yields carries into the hold`` and ``issue hold with the claim
+  firm``
+* ``our op in P2 yields HIT_YIELDS times in a row`` and ``forced op yields
+  HIT_YIELDS times in a row``
+* ``the classified line's op yields in the classify cycle`` and ``issue hold
+  in the classify cycle with the line's op in P2``
 
 Snoop classify
 ~~~~~~~~~~~~~~
 
-A snoop is looked up in the cycle after it arrives on SNP and classified in
-the cycle after that, as in the snoop tracker. The lookup only registers the
-slot it found. The classify reads the line record of its own cycle. It
-closes a held or Filling line at the end of that cycle, or marks an
-Evicting line for its answer. It sets the forced op of a held line with
+A snoop is looked up on its own CAM port in the cycle after it arrives on
+SNP, so a request in I1 waits only when it is to the snooped line, and it is
+classified in the cycle after that, as in the snoop tracker. The evictor
+leaves the looked-up line and the classified line alone. The lookup only
+registers the slot it found. The classify reads the line record of its own
+cycle. It closes a held or Filling line at the end of that cycle, or marks
+an Evicting line for its answer. It sets the forced op of a held line with
 ops waiting when no op of the line is in E1 to E5 and none issues in the
 classify cycle. The issue is the op that enters E1, P2's or I2's, so an op
 of the line that stays in P2 because it yields or the issue hold stops it
@@ -345,14 +350,9 @@ after that cycle's append when it sets the forced op. In the RTL no request
 of the snooped line is in I2 in the classify cycle, so the chain is the
 same.
 
-The issue hold of another line's release read is an input that falls in the
-classify cycle of our snoop, which makes the case of a hold in that cycle
-with our op in P2 reachable. With ``OTHER_HOLD_ANYWHERE`` set, it falls
-instead in any one cycle while our snoop is outstanding. That run reached
-650,874 states and took 460 s, past the limit, and passed with a
-SNOOP_BOUND of 19, the bound cover hit. The extra cycle is a hold while our
-forced op waits for the pick. The checked model keeps the hold to the
-classify cycle.
+The issue hold of another line's release read can start in the classify
+cycle of our snoop (see `Hits, the issue hold and turns`_), which makes the
+case of a hold in that cycle with our op in P2 reachable.
 
 Eviction request register
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -468,39 +468,97 @@ Checks
    * - one slot per line
      - invariant
      - pass
+   * - yields
+     - assertion that no claim on E1 gives way more than HIT_YIELDS times in
+       a row, and invariant that a turn belongs to an op in P2
+     - pass
+   * - release read wait
+     - ``error`` when a release read is refused the port more than 4 +
+       HIT_YIELDS cycles, and a cover that 4 + HIT_YIELDS is reached
+     - pass, tight
    * - snoop bound
-     - snoop age counter, at most 18 cycles from SNP to SRSP, and a cover
-       that 18 is reached
+     - snoop age counter, at most 27 cycles from SNP to SRSP at HIT_YIELDS =
+       2, and a cover that 27 is reached
      - pass, tight
    * - deadlock
      - rumur stuttering deadlock check
      - pass
 
-The worst case for the snoop bound in the model is a line whose fill head
-writes in E5 in the snoop's lookup cycle, with one more op waiting. The
-snoop is on SNP in cycle 0 and looked up in cycle 1. In cycle 2 the
-classify finds the line UniqueClean with nothing in flight, forces the
-waiting op and sets the snoop-first bit. P1 serves another line of the top
-class in cycle 3, and that line's op, on our snoop's path, yields once in
-cycle 4. Our forced op is picked in cycle 5, yields once in cycle 6, issues
-in cycle 7 and writes in E5 in cycle 12. Fast-path ops of another line hold
-the read port in cycles 13 to 15, and issue is held in cycle 16. The
-release read takes the port in cycle 17, and the answer is on SRSP in cycle
-18, the cycle in which the line is given up. A clean line needs no read, so
-a SnpResp held back by another line's read stays well inside the bound.
+The smallest SNOOP_BOUND that passes depends on HIT_YIELDS and on where
+another line's hold may start. In each row the bound one lower fails with
+``snoop not answered within the bound``.
 
-The bound was 15 while the model closed the line in its lookup cycle, and
-it rises by 3. The two yields on the snoop's path add one cycle each. The
-third comes from the separate classify cycle. A fill head that writes in
-the lookup cycle has left the pipe when the classify looks, so the classify
-forces the next op of a line that only now becomes ready. P1 had nothing of
-ours to pick in cycle 2, so the round robin still favours the other line
-and gives it cycle 3. When the model closed the line at its lookup, that
-fill head was still in flight, no op was forced, and the answer followed
-its write. A scratch copy that keeps every op on a snoop's path firm, as
-before, needs 16 with the separate classify cycle. With the hold of another
-line allowed in any cycle of the snoop (``OTHER_HOLD_ANYWHERE``) the bound
-is 19.
+.. list-table:: Snoop bound runs
+   :header-rows: 1
+
+   * - HIT_YIELDS
+     - another line's hold starts
+     - SNOOP_BOUND
+     - states
+     - run time
+   * - 2
+     - in the classify cycle and in firm cycles of our forced op (checked
+       model)
+     - 27
+     - 630,304
+     - 252 s, ``make model``
+   * - 3
+     - as the checked model (scratch run)
+     - 32
+     - 918,288
+     - 439 s on 2 threads beside another run
+   * - 2
+     - in any cycle, at most 3 in one run of hold cycles
+       (``OTHER_HOLD_ANYWHERE``, scratch run)
+     - 37
+     - 3,536,170
+     - 1,639 s on 4 threads, 376 s before the liveness pass
+   * - 2
+     - as the checked model, with ``HOLD_TURNS`` false (scratch run)
+     - none, fails at 60
+     - 1,274,264 at the error
+     - 165 s on 2 threads
+
+The worst case of the checked model is a line whose fill head writes in E5
+in the snoop's lookup cycle, with one more op waiting. The snoop is on SNP
+in cycle 0 and looked up in cycle 1. In cycle 2 the classify finds the line
+UniqueClean with nothing in flight, forces the waiting op and sets the
+snoop-first bit. Another line's hold starts in the same cycle, hits of
+another line take E1 under it in cycles 2 and 3, and in cycle 4 the hold
+keeps E1 empty, so P1 makes no pick until cycle 5. The round robin then
+serves another line of the top class, whose op yields to hits in cycles 6
+and 7 and issues in cycle 8, when our forced op is picked. The forced op
+yields in cycles 9 and 10, is kept by another line's hold in cycle 11,
+which sets its turn, yields again in cycles 12 and 13, and issues in cycle
+14 with the claim firm. It writes in E5 in cycle 19. Hits take the read
+port in cycles 20 to 22, our hold starts in cycle 23, hits take E1 under it
+in cycles 23 and 24, and cycle 25 holds with E1 empty. The release read
+takes the port in cycle 26, and the answer is on SRSP in that cycle, the
+cycle in which the line is given up. A bound of 26 fails and 27 passes.
+
+Hits stretch four parts of this run: the hold in the classify cycle (1 +
+HIT_YIELDS cycles), the other line's op (1 + HIT_YIELDS), our forced op (2
++ 2 x HIT_YIELDS) and the release read (4 + HIT_YIELDS). The bound of the
+checked model is therefore 17 + 5 x HIT_YIELDS, which the runs at 2 and 3
+confirm. At the design's 7 that gives 52, which we did not run. A clean
+line needs no read, so a SnpResp held back by another line's read stays
+well inside the bound.
+
+With the hold of another line allowed in any cycle, the worst case starts
+the same way, but three holds of other lines follow each other from cycle
+3, each stretched by two hits under it, so P1 makes no pick until cycle 12.
+The other line's op that P1 then serves is also kept once by a hold, which
+costs it 1 + HIT_YIELDS more cycles, and the answer is on SRSP in cycle 36.
+This fits 21 + 8 x HIT_YIELDS, which we did not run at 3. Every hold while
+our snooped line waits for its pick with P2 empty costs 1 + HIT_YIELDS
+cycles, and only the limit of three holds in one run of hold cycles bounds
+their number.
+
+With ``HOLD_TURNS`` false, another line's hold keeps the forced op in every
+cycle in which its claim is firm. The op gives way to HIT_YIELDS hits, is
+kept again, and never issues, so the same cycles repeat and no bound holds.
+This is the run that turns fix, and the checked model, which allows a hold
+in every such cycle, passes with them.
 
 Reductions
 ~~~~~~~~~~
@@ -516,22 +574,18 @@ each of them. The guard now leaves out an input value in these cases:
 
 * a request while the head register stays full, which the port drops,
 * an eviction when the evictor has no line to take or the CAM serves a snoop,
-* a fast-path hit of another line when issue is held or the op in P2 is
-  firm,
-* a ready line of another address when our line wins the round robin or P1
-  makes no pick because our hit takes E1 from P2,
-* the ``firm`` input when our hit meets no op of another line in P2 that
-  could yield,
+* a fast-path hit of another line when E1 is claimed and the claim is firm,
+* a ready line of another address when our line wins the round robin, or
+  when P1 makes no pick because of the hold or because our hit takes E1
+  from P2,
 * the FP hold when P2 would not issue anyway or its op yields,
 * a line read of another line when no SnpResp that gives up our line is
   ready, or E1 needs the read port,
-* the issue hold of another line while issue is already held, and under
-  that hold a fast-path hit or ready line of another line, the ``firm``
-  input and the FP hold.
+* the issue hold of another line while a hold is already on.
 
 Each case is a function next to the guard (``port_free``, ``evict_takes``,
-``other_fast_issues``, ``other_ready_wins``, ``firm_matters``, ``p2_issues``
-and ``other_read_blocks``). In every
+``other_fast_issues``, ``other_ready_wins``, ``p2_issues`` and
+``other_read_blocks``). In every
 cycle the clock rule asserts that the function agrees with what the rule
 itself computed, for example that the head register is free at the end of
 the cycle exactly when ``port_free`` says so. The firing with every input
@@ -567,9 +621,8 @@ line's op in E1 unless a release read or victim read may need the port, and
 memory while the home counts a dirty line of ours as owned (the answer or
 the WbAck writes it before anything reads it). Rumur stops at any read of
 an undefined value, so a field cleared while still needed would be
-reported. With the hold of another line allowed in any cycle of the snoop,
-this took the model from 1,099,796 to 650,874 states, and the checked model
-with the hold in the classify cycle reaches 343,776.
+reported. With the hold of another line allowed in any one cycle of the
+snoop, this took the model from 1,099,796 to 650,874 states.
 
 We did not narrow the FP hold. Its guard allows it only while an op of the
 P2 line is in E1. That op was issued by P2 in the cycle before, because the
@@ -642,49 +695,36 @@ release then receives the WbAck. A copy whose ``other_read_blocks`` also
 offers the line read of another line while E1 reads stops at ``other-line
 read input left out wrongly`` after 7,244 states.
 
-For the yield of an op in P2 to a hit, we applied the bugs below to scratch
-copies of the model and ran them with the options of ``make model``. They
-were run on the model in which every fill head was firm, and were not
-repeated after fill heads were made to yield until a snoop closes their
-line.
+For the shared yield count, the hold and turns, we applied the bugs below
+to scratch copies of the checked model and ran them with the options of
+``make model`` on 2 threads.
 
 .. list-table::
    :header-rows: 1
 
    * - deliberate test bug
      - result
-   * - The forced op and the fill head yield, and the urgent rule ignores
-       the pick bit of the line in P2
-     - ``snoop not answered within the bound`` after 177,380 states
-   * - The urgent rule is left out, so another line's op in P2 yields while
-       our snooped line waits for the pick
-     - ``snoop not answered within the bound`` after 203,482 states
+   * - A hit that takes E1 under the hold neither advances nor clears the
+       count
+     - ``release read waited more than 4 + HIT_YIELDS cycles`` after 39,854
+       states. Hits keep the hold raised without end.
+   * - The turn flag stays set when P2 issues on its turn and takes a new op
+     - ``release read waited more than 4 + HIT_YIELDS cycles`` after 466,406
+       states. Each new op issues on its first hold cycle and refuses the
+       read again.
+   * - The turn flag is not cleared when P2 issues on its turn, also when P2
+       is then empty
+     - invariant ``a turn belongs to an op in P2`` after 143,576 states
    * - After a yield, P2 takes the entry after its op, as the head bypass
        does after an issue
-     - P2 issues an entry that is not the chain head, and the chain update
-       stops at a read of an undefined next pointer after 23,460 states
+     - a read of the undefined next pointer of P2's entry after 210 states
    * - After a yield, P2 is emptied instead of held
-     - The run fails only because the covers of a run of HIT_YIELDS yields
-       are not hit (329,520 states). No property sees the lost op, because
-       it stays at its chain head and is picked again, as after a drop.
-   * - A yield is allowed in a snoop's lookup cycle
-     - Not found, no error at 339,792 states. The model closes the line and
-       sets its forced op in the lookup cycle, so the op that yields there
-       is forced and issues in the next cycle, ahead of the worst case of
-       the bound. The drop at the classify that the lookup rule avoids in
-       the RTL does not occur in the model.
+     - ``snoop not answered within the bound`` after 503,372 states. The
+       forced op goes back to the pick, where the round robin and further
+       hits delay it again.
 
-The forced op alone made yieldable is not found. Run on the copy that
-counted every yield, it reached the same 444,012 states as the copy without
-the bug. The pick bit of a line is loaded at the end of the cycle in which
-P1 picks it and is masked only from the next load, so in the cycle in which
-its fill head or forced op is in P2 that bit is still set and the urgent
-rule already makes the op firm. We read the same timing in the first and
-fill bits of ``amu_issue_pick``, so the fill and forced terms of the firm
-rule matter only where the urgent term misses the line.
-
-For the one-yield rule and the separate classify cycle, we ran the bugs
-below on scratch copies with the options of ``make model``.
+For the separate classify cycle, we ran the bugs below on scratch copies
+with the options of ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -701,18 +741,10 @@ below on scratch copies with the options of ``make model``.
        P2's registered slot, or I2's when P2 is empty
      - The same message after 40,140 states. The shortest run has a request
        of the line waiting in I2 for an entry, which only the model can have.
-   * - An op on a snoop's path may yield twice in a row
-     - ``snoop not answered within the bound`` after 152,292 states
-   * - An op of the line in its snoop's classify cycle is put on the
-       snoop's path, with the count of yields in a row as the path count,
-       as in the first version of the rule
-     - No error, 328,656 states in 223 s. The rule only makes more ops
-       firm. The design left it because a hit in the lookup cycle then used
-       up the op's one yield, and a second hit in the classify cycle took 9
-       cycles.
 
-Each of the ten switches, set false in a scratch copy of this model, stops
-the checker within 5 s:
+Each of the eleven switches, set false in a scratch copy of this model and
+run on 2 threads, stops the checker within 20 s, except ``HOLD_TURNS``,
+which takes 80 s:
 
 .. list-table::
    :header-rows: 1
@@ -732,6 +764,8 @@ the checker within 5 s:
      - ``P2 finds its pick empty``
    * - ``APPEND_POP_ONE_PLACE``, ``FREE_SEES_APPEND``
      - invariant ``every chained entry is on one chain``
+   * - ``HOLD_TURNS``
+     - ``snoop not answered within the bound``
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
@@ -743,11 +777,28 @@ by the inputs above. This leaves out:
 
 * The second line's own fills, releases and victim reads on the read port,
   and its entries. Its share in holding issue for a release read is the
-  hold input, which falls only in the classify cycle of our snoop (see
-  `Snoop classify`_), and the read grant that follows that hold is left out.
-* The snoop-first bit of another line's snoop, which puts our op in P2 on
-  that snoop's path. Without it our op may yield where the RTL keeps it
-  firm, which only adds runs.
+  hold input, which the checked model starts only in the classify cycle of
+  our snoop and in firm cycles of our forced op (see `Hits, the issue hold
+  and turns`_). The read grant that follows that hold is left out, so the
+  port is free for our read after it. The model therefore never reaches
+  the design's wait of 5 + 2 x HIT_YIELDS cycles for a release read, in
+  which the op in P2 is due its turn when our hold starts.
+* P1 picking into an empty P2 under the hold, which the design does so that
+  a standing hold cannot keep a snooped line out of P2 (design review, RT1).
+  The model stops the pick under every hold, so it waits longer than the
+  design in that case and its bound is the higher for it.
+* The round-robin turn after three picks of snooped or filling lines. The
+  one competing line is always in the top class.
+* Snooped lines picked in batches. The model has one snooped line of ours,
+  and other snooped lines appear only as the one line of the top class that
+  P1 serves in turn, so the batch order of the snoop-first bits is not
+  expressed.
+* Side-chain ops (barrier ops and decode errors). The fast-path input of
+  another line is always a line op that reads the line store. A side-chain
+  op that takes E1 under the hold reads nothing, so it does not raise the
+  hold again and is not counted as a yield of it. The model checks neither
+  rule.
+* HIT_YIELDS = 7. The model runs at 2 and, as a scratch run, at 3.
 * The I2 wait for an Invalid slot, which one address cannot reach.
 * Lanes and words (one word per line), the FP adder (its issue stall only as
   the drop input above, and only one cycle after an op of the line), the
@@ -784,8 +835,6 @@ by the inputs above. This leaves out:
   release. The model's snoop bound is therefore one cycle short of the RTL
   for a dirty line.
 * Stale reads two writes back, which values modulo 2 cannot show.
-* The count of yields of another line's op in P2 beyond 1 (see `Hits that
-  take E1 from P2`_).
 * Latency. P2 holds a pointer to the chain head, so an op that leaves P2
   without issuing stays at the head and is picked again, and only the snoop
   bound measures time.
@@ -848,30 +897,31 @@ D6. Release read
    The release read is made no earlier than the cycle after the line's last
    E5 write, because the line store returns old data for a read in the cycle
    of a write. A clean line is answered without a read. A release read that
-   has been refused the port for 3 cycles holds issue (P2 and the fast path)
-   for one cycle, so it reads in the cycle after, having waited at most 4
-   cycles.
+   has been refused the port for 3 cycles holds issue. Hits may still take
+   E1 under the hold until the stage has given way HIT_YIELDS times in a
+   row, counting yields of the op in P2 before the hold, and each of them
+   raises the hold again. The op in P2 takes its turn in spite of the hold
+   as `Hits, the issue hold and turns`_ gives it. The read is granted in the
+   cycle after a hold cycle in which no line op entered E1. The model shows
+   a wait of at most 4 + HIT_YIELDS cycles, and the design allows 5 + 2 x
+   HIT_YIELDS with the turn.
 
 D7. Snoop bound
    P1 serves the top priority class (fills and snooped lines) round robin. A
    fixed order would let a stream of fills to other lines hold back a snooped
-   line without limit. The model now gives 18 cycles with one competing line
-   (15 before the classify had its own cycle and ops on a snoop's path could
-   give way to a hit). The estimate below was made on the 15 and is kept as
-   it was proposed. At full size we add up to 3 cycles for other snoops
-   queued at the CAM (4 SNP credits), up to 6 more P1 turns for other lines
-   of the top class (4 fill buffers and 3 other snooped lines, one of them
-   already counted), up to 3 cycles for other release reads ahead of ours,
-   and 1 cycle for a GrantAck on SRSP. That is 28 cycles. We propose that
-   the specification states 32 cycles, the requirement's figure, with SRSP
-   credits available.
+   line without limit. Hits may take E1 from every claim, so runs of 7 hits
+   separated by one free cycle leave snoop work one cycle in 8. Four snoops
+   to four dirty lines with ops waiting then take about 64 cycles whatever
+   the design, so the requirement's 32 cycles cannot hold together with a
+   6-cycle answer for every hit of such a run, and the bound is restated for
+   the specification.
 
-   The 30 cycles now stated are derived from the design as built
-   (Tresco-AMU design notes, Budgets). The model's 18 is that derivation's
-   lone dirty snoop with both yields, 18 cycles there, plus the pick of one
-   other snooped line, which the derivation counts among the other
-   trackers, less the cycle that the model saves by counting the answer on
-   SRSP in its release cycle.
+   The model gives 17 + 5 x HIT_YIELDS cycles (27 at 2, 32 at 3) with one
+   competing line of the top class and another line's hold in the classify
+   cycle and in firm cycles of our forced op, and 37 at HIT_YIELDS = 2 with
+   that hold in any cycle. At full size the other snoops queued at the
+   CAM, the other lines of the top class, and the release reads and answers
+   ahead of ours add to these figures, because the model leaves them out.
 
 D8. Snoop to a line not held
    A snoop that finds no slot and no writeback outstanding is answered at
@@ -1039,6 +1089,18 @@ the top-level testbench must have.
        release read holding issue in it. Expect one op of L answered before
        the snoop answer, the rest after a refetch, and the cover
        ``ClassifiedOpYields`` hit.
+   * - ``HOLD_TURNS`` (pipeline)
+     - Our forced op waits in P2 while hits of another line take E1 from it.
+       In each cycle in which its claim is firm, another line's release read
+       holds issue, and the hold wins. The op gives way to HIT_YIELDS hits
+       again and is kept again, so it never issues and the snoop is never
+       answered.
+     - the turn of the op in P2 under the hold
+     - ``snoop_bound_contended``, with runs of 7 hits to another held line
+       separated by one free cycle, and another line's release read timed
+       to hold issue in each free cycle while the forced op of the snooped
+       line is in P2. Expect the forced op to issue at the second such
+       hold and the snoop answered within the bound of D7.
    * - ``HOME_ACK_WAIT`` (protocol)
      - The home acks our WriteBack before its snoop reaches us. We free the
        slot, and the snoop finds a line not held, or a refetch of it.

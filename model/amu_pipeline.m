@@ -4,14 +4,18 @@ const
   ADDRS: 1;
   VALUES: 2;
   SEQS: 4;
-  SNOOP_BOUND: 18;           -- cycles from the snoop on SNP to the answer on SRSP
-  HIT_YIELDS: 7;             -- cycles in a row an op in P2 gives E1 to hits
+  SNOOP_BOUND: 27;           -- cycles from the snoop on SNP to the answer on SRSP, 17 + 5 * HIT_YIELDS
+  HIT_YIELDS: 2;             -- cycles in a row a claim on E1 gives way to hits (7 in the design)
   CHECK_BOUND: true;         -- count snoop age (multiplies the state count)
 
-  -- Another line's issue hold falls only in the classify cycle of our snoop.
-  -- Set true, it may fall in any one cycle of the snoop, which doubles the
-  -- state count and needs a SNOOP_BOUND of 19.
+  -- Another line's issue hold starts in the classify cycle of our snoop and
+  -- in any cycle in which our forced op in P2 meets a firm claim. Set true,
+  -- it may instead start in any cycle of our snoop with no hold on, up to
+  -- OTHER_TRACKERS times in one run of hold cycles. That copy reaches 3.5
+  -- million states, past the time limit, and needs a SNOOP_BOUND of 37 at
+  -- HIT_YIELDS = 2.
   OTHER_HOLD_ANYWHERE: false;
+  OTHER_TRACKERS: 3;         -- snoop trackers besides ours
 
   -- Each switch is true in the checked model. Setting one false brings back
   -- the rule as it stood before the fix, and the checker finds its
@@ -26,6 +30,7 @@ const
   APPEND_POP_ONE_PLACE: true; -- append meeting the pop of the last entry
   FREE_SEES_APPEND: true;    -- WbAck or release counts an append of the same cycle
   FORCE_FROM_ISSUE: true;    -- classify forces by the op that issues, not by P2's slot
+  HOLD_TURNS: true;          -- the op in P2 issues on its turn under the hold
 
 type
   slot_t: 0..SLOTS-1;
@@ -34,7 +39,7 @@ type
   value_t: 0..VALUES-1;
   seq_t: 0..SEQS-1;
   flight_t: 0..5;
-  wait_t: 0..4;
+  wait_t: 0..4+HIT_YIELDS;
   age_t: 0..SNOOP_BOUND+1;
   yields_t: 0..HIT_YIELDS;
 
@@ -125,8 +130,8 @@ type
     p2_other: boolean;       -- P1 picked another line
     p2_slot: slot_t;
     p2_head: entry_t;        -- entry read at the pick, P2 issues it
-    p2_yields: yields_t;     -- cycles in a row our op in P2 has yielded
-    p2_path_yielded: boolean; -- the op in P2 yielded while on a snoop's path
+    yield_run: yields_t;     -- cycles in a row a hit took E1 from a claim
+    p2_turn: boolean;        -- the hold kept the op in P2 in a cycle no hit took
     ready: array[slot_t] of boolean;      -- registered ready vector
     ready_first: array[slot_t] of boolean; -- fills and snooped lines
     rr_other: boolean;       -- round robin between this line and the others
@@ -148,7 +153,8 @@ type
     next_seq: array[addr_t] of seq_t;     -- ghost
     next_exec: array[addr_t] of seq_t;    -- ghost
     other_read_seen: boolean;             -- a read of another line held back our answer
-    other_hold_seen: boolean;             -- another line's release read held issue
+    other_hold_run: 0..OTHER_TRACKERS;    -- other lines' holds started in this run of hold cycles
+    other_hold_again: boolean;            -- a line op entered E1 under that hold, so it stays
   end;
 
 var
@@ -269,9 +275,29 @@ end;
 -- it agrees with the rule's own result, so a change to the rule must be made
 -- here too.
 
-function issue_blocked(var o: pipe_t): boolean;
+-- Our release read has been refused 3 cycles, or was refused after a hold
+-- cycle by a line op that entered E1 under the hold (a hit, or the op in P2
+-- on its turn). The cycle after a hold in which no line op entered E1
+-- grants the read and holds nothing.
+function read_hold(var o: pipe_t): boolean;
 begin
-  return exists s: slot_t do o.lines[s].read_wait >= 3 end;
+  return exists s: slot_t do
+           o.lines[s].read_wait = 3 |
+           (o.lines[s].read_wait > 3 & ((o.e1.valid & !o.e1.fill) | o.e1_other))
+         end;
+end;
+
+function hold_on(var o: pipe_t): boolean;
+begin
+  return read_hold(o) | o.other_hold_again;
+end;
+
+-- The hold stops P2 and P1, unless the op in P2 has its turn. The hold has
+-- already kept that op once in a cycle no hit took, so it issues now in a
+-- cycle that no hit takes either.
+function hold_keeps(var o: pipe_t; hold_start: boolean): boolean;
+begin
+  return (hold_on(o) | hold_start) & !(HOLD_TURNS & (o.p2_valid | o.p2_other) & o.p2_turn);
 end;
 
 -- A closed line waits for the pick (its snoop-first bit).
@@ -280,30 +306,11 @@ begin
   return exists s: slot_t do o.ready_first[s] & o.lines[s].snoop = SN_CLOSED end;
 end;
 
--- The op in P2 is on a snoop's path: the fill head of a closed line, a
--- forced op, or any op while a snoop-first bit is set. An op of the line
--- in its snoop's classify cycle is not: when it yields there, the classify
--- forces it, and it joins the path in the next cycle.
-function p2_snoop_path(var o: pipe_t): boolean;
+-- The claim on E1, the op in P2 or the hold, has given way HIT_YIELDS
+-- times in a row, so a hit in I2 appends to its chain.
+function claim_firm(var o: pipe_t): boolean;
 begin
-  if o.p2_valid then
-    if (o.lines[o.p2_slot].state = L_FILLING & !o.lines[o.p2_slot].fill_issued &
-        o.lines[o.p2_slot].snoop = SN_CLOSED) |
-       o.lines[o.p2_slot].forced then
-      return true;
-    endif;
-  endif;
-  return urgent(o);
-end;
-
--- The op in P2 keeps E1 from a hit once it is on a snoop's path and has
--- already yielded while on it in this stay in P2, which a hold does not
--- end, or after HIT_YIELDS yields in a row. Yields made before it joined
--- the path do not count. The count of an op of another line stops at 1.
-function p2_firm(var o: pipe_t): boolean;
-begin
-  return (p2_snoop_path(o) & o.p2_path_yielded) |
-         (o.p2_valid & o.p2_yields = HIT_YIELDS);
+  return o.yield_run = HIT_YIELDS;
 end;
 
 -- An op of the line is in P2, or in I2 while P2 is empty, so it may issue
@@ -331,10 +338,10 @@ begin
 end;
 
 -- Our request in I2 hits its line open with an empty chain and finds an
--- entry, so it takes the fast path if P2 is empty or yields.
+-- entry, so it takes E1 unless a firm claim holds it.
 function i2_fast_ok(var o: pipe_t): boolean;
 begin
-  if !o.i2.valid | !o.i2.hit | issue_blocked(o) then
+  if !o.i2.valid | !o.i2.hit then
     return false;
   endif;
   return entry_free(o) &
@@ -342,10 +349,10 @@ begin
          o.lines[o.i2.slot].snoop = SN_NONE & o.lines[o.i2.slot].empty;
 end;
 
--- P2 issues its pick, with the FP hold as given.
-function p2_issues(var o: pipe_t; fp_hold: boolean): boolean;
+-- P2 issues its pick in a cycle with no yield, with the FP hold as given.
+function p2_issues(var o: pipe_t; fp_hold: boolean; hold_start: boolean): boolean;
 begin
-  return o.p2_valid & !o.lines[o.p2_slot].empty & !issue_blocked(o) & !fp_hold &
+  return o.p2_valid & !o.lines[o.p2_slot].empty & !hold_keeps(o, hold_start) & !fp_hold &
          (issuable(o.lines[o.p2_slot]) | !P2_RECHECK);
 end;
 
@@ -380,31 +387,24 @@ begin
          end;
 end;
 
--- A fast-path hit of another line takes E1, because P2 is empty or its op
--- yields. A firm op of another line in P2 is the input left idle.
-function other_fast_issues(var o: pipe_t): boolean;
+-- A fast-path hit of another line takes E1 unless E1 is claimed and the
+-- claim is firm. The hit it leaves idle appends to its own chain.
+function other_fast_issues(var o: pipe_t; hold_start: boolean): boolean;
 begin
-  return !issue_blocked(o) & (!(o.p2_valid | o.p2_other) | !p2_firm(o));
-end;
-
--- Our hit may take E1 from the op of another line in P2, and that line's
--- own rules (fill head, forced op, side-chain op, its own snoop's path and
--- its yield count) are the firm input.
-function firm_matters(var o: pipe_t): boolean;
-begin
-  return o.p2_other & i2_fast_ok(o) & !p2_firm(o);
+  return !((o.p2_valid | o.p2_other | hold_on(o) | hold_start) & claim_firm(o));
 end;
 
 -- A ready line of another address wins the round robin. P1 makes no pick
--- under the issue hold or while our hit takes E1 from the op in P2.
-function other_ready_wins(var o: pipe_t; firm: boolean): boolean;
+-- under the issue hold, except on the turn of the op in P2, or while our
+-- hit takes E1 from the op in P2.
+function other_ready_wins(var o: pipe_t; hold_start: boolean): boolean;
 begin
-  return !issue_blocked(o) &
+  return !hold_keeps(o, hold_start) &
          (o.rr_other |
           !exists s: slot_t do
             o.ready[s] & !(PICK_MASK & o.p2_valid & o.p2_slot = s & last_taken(o.lines[s]))
           end) &
-         !(firm_matters(o) & !firm);
+         !(i2_fast_ok(o) & (o.p2_valid | o.p2_other) & !claim_firm(o));
 end;
 
 -- A line read for the answer of another line is granted while our line has
@@ -491,8 +491,8 @@ begin
   p.p2_other := false;
   undefine p.p2_slot;
   undefine p.p2_head;
-  p.p2_yields := 0;
-  p.p2_path_yielded := false;
+  p.yield_run := 0;
+  p.p2_turn := false;
   for s: slot_t do
     p.ready[s] := false;
     p.ready_first[s] := false;
@@ -530,7 +530,8 @@ begin
     p.next_exec[a] := 0;
   end;
   p.other_read_seen := false;
-  p.other_hold_seen := false;
+  p.other_hold_run := 0;
+  p.other_hold_again := false;
 end;
 
 -- ONE CLOCK CYCLE
@@ -542,7 +543,6 @@ ruleset req_valid: boolean; req_addr: addr_t;
         evict: boolean;
         fp_hold: boolean;
         other: other_e;
-        firm: boolean;
         other_read: boolean;
         other_hold: boolean do
 rule "clock"
@@ -562,19 +562,22 @@ rule "clock"
                p.lines[p.p2_slot].snoop = SN_NONE &
                (p.lines[p.p2_slot].state = L_CLEAN | p.lines[p.p2_slot].state = L_DIRTY))) &
   (env != ENV_WB_ACK | (p.home[env_addr].wb = WB_SENT & !p.home[env_addr].snooped)) &
-  -- The issue hold of a release read of another line falls in the classify
-  -- cycle of our snoop, or in any one cycle while it is outstanding.
+  -- The issue hold of a release read of another line. Each of the other
+  -- snoop trackers holds once for a read that has waited, so at most
+  -- OTHER_TRACKERS such holds start in one run of hold cycles. A hold stays
+  -- up from there while line ops enter E1 under it.
   (!other_hold |
-   (!p.other_hold_seen &
-    (p.cls | (OTHER_HOLD_ANYWHERE & exists x: addr_t do p.home[x].snooped end)))) &
+   (OTHER_HOLD_ANYWHERE & p.other_hold_run < OTHER_TRACKERS &
+    exists x: addr_t do p.home[x].snooped end) |
+   (!OTHER_HOLD_ANYWHERE &
+    (p.cls | (p.p2_valid & claim_firm(p) & p.lines[p.p2_slot].forced)))) &
   -- inputs that change nothing
   (!req_valid | port_free(p)) &
   (!evict | evict_takes(p)) &
-  (!other_hold | !issue_blocked(p)) &
-  (other != OTHER_FAST | (other_fast_issues(p) & !other_hold)) &
-  (other != OTHER_READY | (other_ready_wins(p, firm) & !other_hold)) &
-  (!firm | (firm_matters(p) & !other_hold)) &
-  (!fp_hold | (p2_issues(p, false) & !other_hold & !(other = OTHER_FAST & !p2_firm(p)))) &
+  (!other_hold | !hold_on(p)) &
+  (other != OTHER_FAST | other_fast_issues(p, other_hold)) &
+  (other != OTHER_READY | other_ready_wins(p, other_hold)) &
+  (!fp_hold | (p2_issues(p, false, other_hold) & !(other = OTHER_FAST & !claim_firm(p)))) &
   (!other_read | other_read_blocks(p))
 ==>
 var
@@ -617,9 +620,12 @@ var
   other_wins: boolean;
   hit_ok: boolean;
   other_hit: boolean;
-  firm_p2: boolean;
   p2_full: boolean;
+  claimed: boolean;
+  other_held: boolean;
   yield: boolean;
+  turn: boolean;
+  p2_go: boolean;
   hit_e1: boolean;
   other_e1: boolean;
 begin
@@ -634,15 +640,19 @@ begin
   undefine pop_e;
   wb_ack := false;
 
-  -- Release reads that have waited 3 cycles hold issue for one cycle, so the
-  -- read port is free for them in the next cycle. Under the hold P2 keeps
-  -- its op and its yield count, and P1 makes no pick.
-  issue_block := exists s: slot_t do o.lines[s].read_wait >= 3 end;
-  hold := issue_block | other_hold;
+  -- Release reads that have waited 3 cycles hold issue, so the read port is
+  -- free for them in the next cycle. P2 keeps its op and P1 makes no pick.
+  -- A hit, or the op in P2 on its turn, may still enter E1 under the hold,
+  -- and the refused read then holds issue again in the next cycle.
+  issue_block := read_hold(o);
+  other_held := other_hold | o.other_hold_again;
+  hold := issue_block | other_held;
   if other_hold & OTHER_HOLD_ANYWHERE then
-    p.other_hold_seen := true;
+    p.other_hold_run := o.other_hold_run + 1;
+  elsif !hold then
+    p.other_hold_run := 0;
   endif;
-  cover "issue hold with our op in P2 after a yield" hold & o.p2_valid & o.p2_yields > 0;
+  cover "issue hold with our op in P2 after a yield" hold & o.p2_valid & o.yield_run > 0;
   cover "issue hold in the classify cycle with the line's op in P2"
     hold & o.cls & o.p2_valid & o.p2_slot = o.cls_slot;
 
@@ -730,38 +740,66 @@ begin
   endif;
 
   -- YIELD
-  -- A hit in I2 takes E1 from the op in P2 unless that op is firm. P2 then
-  -- keeps its op and P1 makes no pick, as under the issue hold, and the op
-  -- tries again next cycle.
-  hit_ok := i2_fast_ok(o) & !other_hold;
-  other_hit := other = OTHER_FAST & !hold;
+  -- The op in P2 and the issue hold each claim E1. A hit in I2 takes E1
+  -- from either claim until the stage has given way HIT_YIELDS cycles in a
+  -- row. Both claims share the count, and a cycle without a yield clears
+  -- it. P2 keeps its op and P1 makes no pick, and the op tries again next
+  -- cycle.
+  hit_ok := i2_fast_ok(o);
+  other_hit := other = OTHER_FAST;
   p2_full := o.p2_valid | o.p2_other;
-  firm_p2 := p2_firm(o) | (o.p2_other & firm);
-  assert !firm | (hit_ok & o.p2_other & !p2_firm(o)) "firm input left out wrongly";
-  yield := (hit_ok | other_hit) & p2_full & !firm_p2;
-  hit_e1 := hit_ok & (!p2_full | yield);
-  other_e1 := other_hit & (!p2_full | yield);
+  claimed := p2_full | hold;
+  yield := (hit_ok | other_hit) & claimed & !claim_firm(o);
+  hit_e1 := hit_ok & (!claimed | yield);
+  other_e1 := other_hit & (!claimed | yield);
   if yield then
-    assert o.p2_yields < HIT_YIELDS "op in P2 yielded more than HIT_YIELDS times in a row";
+    p.yield_run := o.yield_run + 1;
+  else
+    p.yield_run := 0;
+  endif;
+
+  -- TURN
+  -- In a cycle that no hit takes, the hold wins over the op in P2 once and
+  -- the op issues on its turn the next time, with P1 picking as usual. An
+  -- issue on the turn is no yield, so the count above is cleared.
+  turn := HOLD_TURNS & hold & p2_full & o.p2_turn & !yield;
+  p2_go := !yield & (!hold | turn);
+  if hold & p2_full & !yield & !o.p2_turn then
+    p.p2_turn := true;
+  elsif p2_go then
+    p.p2_turn := false;
+  endif;
+  cover "the hold keeps our op in P2 once" hold & o.p2_valid & !yield & !o.p2_turn;
+  cover "the hold keeps an op of another line in P2 once" hold & o.p2_other & !yield & !o.p2_turn;
+
+  if yield then
+    assert o.yield_run < HIT_YIELDS "E1 claim gave way more than HIT_YIELDS times in a row";
     cover "a hit of another line takes E1 from our op in P2" o.p2_valid;
-    cover "our hit takes E1 from an op of another line in P2" hit_ok;
+    cover "our hit takes E1 from an op of another line in P2" hit_ok & o.p2_other;
     cover "our op in P2 yields HIT_YIELDS times in a row"
-      o.p2_valid & o.p2_yields = HIT_YIELDS - 1;
+      o.p2_valid & o.yield_run = HIT_YIELDS - 1 & !hold;
     cover "the classified line's op yields in the classify cycle"
       o.cls & o.p2_valid & o.p2_slot = o.cls_slot;
-    cover "forced op yields once" o.p2_valid & o.lines[o.p2_slot].forced;
-    cover "fill head of a closed line yields once"
+    cover "forced op yields HIT_YIELDS times in a row"
+      o.p2_valid & o.lines[o.p2_slot].forced & o.yield_run = HIT_YIELDS - 1 & !hold;
+    cover "fill head of a closed line yields"
       o.p2_valid & o.lines[o.p2_slot].snoop = SN_CLOSED & o.lines[o.p2_slot].state = L_FILLING;
     cover "our op yields while a snoop-first bit is set" o.p2_valid & urgent(o);
     cover "op of another line yields while a snoop-first bit is set" o.p2_other & urgent(o);
+    cover "hit of another line takes E1 under our release read's hold" other_hit & issue_block;
+    cover "our hit takes E1 under another line's hold" hit_ok & other_held;
+    cover "a run of yields carries into the hold"
+      o.yield_run > 0 & exists s: slot_t do o.lines[s].read_wait = 3 end;
   endif;
+  cover "issue hold with the claim firm" hold & claim_firm(o);
+  cover "another line's hold raised again" o.other_hold_again;
 
   -- P2: ISSUE FROM THE TABLE
-  other_issue := o.p2_other & !hold & !yield;
+  other_issue := o.p2_other & p2_go;
   if o.p2_valid then
     -- fp_hold stands for an FP add of the line still in E1 or E2 on the
     -- same lanes. The op is dropped and the line stays ready.
-    if !o.lines[o.p2_slot].empty & !hold & !fp_hold & !yield &
+    if !o.lines[o.p2_slot].empty & p2_go & !fp_hold &
        (issuable(o.lines[o.p2_slot]) | !P2_RECHECK) then
       if isundefined(o.p2_head) then
         error "P2 issues with no entry read";
@@ -782,7 +820,7 @@ begin
         cover "snooped held line issues one waiting op" true;
       endif;
       cover "snooped Filling line issues its head" issue.fill & o.lines[o.p2_slot].snoop = SN_CLOSED;
-      cover "our op issues after HIT_YIELDS yields" o.p2_yields = HIT_YIELDS;
+      cover "our op issues after HIT_YIELDS yields" o.yield_run = HIT_YIELDS;
     endif;
     cover "P2 finds its pick closed"
       o.lines[o.p2_slot].snoop = SN_CLOSED & !o.lines[o.p2_slot].forced;
@@ -824,8 +862,7 @@ begin
       else
         i2_done := true;
         assert hit_ok = ((o.lines[o.i2.slot].state = L_CLEAN | o.lines[o.i2.slot].state = L_DIRTY) &
-                         o.lines[o.i2.slot].snoop = SN_NONE & o.lines[o.i2.slot].empty &
-                         !hold)
+                         o.lines[o.i2.slot].snoop = SN_NONE & o.lines[o.i2.slot].empty)
           "fast-path condition differs from the I2 record";
         if hit_e1 then
           assert !issue.valid & !other_issue "fast path meets an issue from P2";
@@ -1064,12 +1101,16 @@ begin
 
   -- ISSUE INTO E1
   p.e1 := issue;
-  other_fast := !hold & (!p2_full | !p2_firm(o));
+  other_fast := !(claimed & claim_firm(o));
   p.e1_other := other_issue | other_e1;
+  p.other_hold_again := other_held & ((issue.valid & !issue.fill) | other_issue | other_e1);
+  cover "our forced op issues on its turn" turn & issue.valid & o.lines[issue.slot].forced;
+  cover "another line's hold raised again by an op on its turn"
+    turn & other_held & ((issue.valid & !issue.fill) | other_issue);
   assert other_e1 = (other = OTHER_FAST & other_fast) "fast-path hit of another line lost";
-  assert o.i2.valid | other_hold | other_fast = other_fast_issues(o)
+  assert o.i2.valid | other_fast = other_fast_issues(o, other_hold)
     "fast-path input left out wrongly";
-  assert !o.p2_valid | fp_hold | yield | other_hold | pop[o.p2_slot] = p2_issues(o, false)
+  assert !o.p2_valid | fp_hold | yield | pop[o.p2_slot] = p2_issues(o, false, other_hold)
     "FP hold input left out wrongly";
   if issue.valid then
     p.lines[issue.slot].inflight := p.lines[issue.slot].inflight + 1;
@@ -1145,10 +1186,10 @@ begin
       if o.lines[s].state = L_DIRTY |
          (o.lines[s].state = L_EVICTING & o.lines[s].evict_dirty) then
         if port_busy then
-          if o.lines[s].read_wait < 4 then
+          if o.lines[s].read_wait < 4 + HIT_YIELDS then
             p.lines[s].read_wait := o.lines[s].read_wait + 1;
           else
-            error "release read waited more than 4 cycles";
+            error "release read waited more than 4 + HIT_YIELDS cycles";
           endif;
         else
           answered := true;
@@ -1171,7 +1212,7 @@ begin
         assert o.home[a].mem = o.val[a] "clean snoop answer over stale memory";
       endif;
       if answered then
-        cover "release read waited 4 cycles" o.lines[s].read_wait = 4;
+        cover "release read waited 4 + HIT_YIELDS cycles" o.lines[s].read_wait = 4 + HIT_YIELDS;
         cover "snoop answered at the bound" CHECK_BOUND & o.age[a] + 1 = SNOOP_BOUND;
         cover "snoop answered after a line read of another line" o.other_read_seen;
         assert !ops_in_pipe(o, s) & !(issue.valid & issue.slot = s)
@@ -1185,7 +1226,6 @@ begin
         p.home[a].snooped := false;
         p.age[a] := 0;
         p.other_read_seen := false;
-        p.other_hold_seen := false;
         p.lines[s].read_wait := 0;
         if o.lines[s].snoop = SN_EVICTING then
           p.lines[s].snoop := SN_NONE;
@@ -1238,24 +1278,10 @@ begin
   -- address in the class of this one takes turns with it.
   pick_valid := false;
   pick_other := false;
-  if yield | hold then
-    -- The P2 registers and the round robin are held. A hold neither counts
-    -- as a yield nor clears the count. The yields of an op of another line
-    -- are counted to 1 only, so it may yield in any number of cycles in a
-    -- row off a snoop's path, which keeps the state count down and only
-    -- adds runs.
+  if !p2_go then
+    -- The P2 registers and the round robin are held.
     assert other != OTHER_READY "other-line input left out wrongly";
-    if yield & o.p2_valid then
-      p.p2_yields := o.p2_yields + 1;
-    elsif yield then
-      p.p2_yields := 1;
-    endif;
-    if yield & p2_snoop_path(o) then
-      p.p2_path_yielded := true;
-    endif;
   else
-    p.p2_yields := 0;
-    p.p2_path_yielded := false;
     for s: slot_t do
       if !pick_valid & o.ready[s] & o.ready_first[s] & !masked[s] then
         pick_valid := true;
@@ -1269,7 +1295,7 @@ begin
       endif;
     end;
     other_wins := !pick_valid | o.rr_other;
-    assert other_wins = other_ready_wins(o, firm) "other-line input left out wrongly";
+    assert other_wins = other_ready_wins(o, other_hold) "other-line input left out wrongly";
     if other = OTHER_READY & other_wins then
       pick_valid := false;
       pick_other := true;
@@ -1372,6 +1398,9 @@ ruleset s: slot_t do
         p.lines[s].tag != p.lines[t].tag
     end;
 end;
+
+invariant "a turn belongs to an op in P2"
+  p.p2_turn -> (p.p2_valid | p.p2_other);
 
 ruleset x: addr_t do
   invariant "memory holds the line when the home owns it"
