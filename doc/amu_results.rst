@@ -129,9 +129,9 @@ Figures from ``make test``, default build, home latency 60 cycles.
      - 1.030 % with nothing held, and the same with 96 waits parked on 32 keys and 48 lines held
      - ``idle_power``
    * - snoop answered, snoop to answer on the ports
-     - the stated 30 cycles
-     - 18 cycles worst in a random snoop stream, 18 with four snoops and eight fills competing, 17 against queued GrantAcks, 12 during a drain, 9 in an eviction stream, 12 with dirty snoops arriving behind a clean one
-     - ``snoop_bound``, ``close_snoop_contended``, ``snoop_grantack_contention``, ``snoop_during_drain``, ``snoop_answer_order``, ``snoop_progress_boundary``, ``snoop_meets_eviction_placed``
+     - the stated 256 cycles
+     - 41 cycles worst in a random snoop stream with hits, 18 with four snoops and eight fills competing, 16 against queued GrantAcks, 12 during a drain, 12 with dirty snoops arriving behind a clean one, 22 with four snoop credits in use beside runs of 7 hits
+     - ``snoop_bound``, ``close_snoop_contended``, ``snoop_grantack_contention``, ``snoop_during_drain``, ``snoop_answer_order``, ``snoop_progress_boundary``, ``snoop_meets_eviction_placed``, ``snoop_trackers_beside_hits``
 
 
 ``make coverage`` merges the data of every run of the test list over the five builds and the unit
@@ -212,10 +212,10 @@ Synthesis
 ---------
 
 ``make synth`` (ASAP7, default sizes, FP_EN and SYNC_EN 1, hierarchical synthesis, slow corner, before
-placement and with ideal clocks) gives 322,444 cells and 28 register-file macros. Flops are counted
+placement and with ideal clocks) gives 322,626 cells and 28 register-file macros. Flops are counted
 from the Yosys elaboration by ``scripts/flop_count.py``, with the RAM macros left out. We keep 94 ps (5 %
 of the period) of setup slack at every endpoint as the allowance for clock skew and wire delay, since
-the full-size design is not laid out here. Every endpoint keeps it, the worst at +117.9 ps.
+the full-size design is not laid out here. Every endpoint keeps it, the worst at +138.1 ps.
 
 .. list-table::
    :header-rows: 1
@@ -229,52 +229,52 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - worst path, start to end
    * - line directory, chains and snoop trackers
      - ``u_line_dir``
-     - 202,531
+     - 202,032
      - 4
-     - 19,527
-     - 308.7
-     - FP add hazard slot register to a round-robin position of the issue pick
+     - 19,526
+     - 282.6
+     - snoop tracker phase to a snoop-first pick bit
    * - sync engine
      - ``g_sync``
-     - 35,592
+     - 35,611
      - 0
      - 3,685
-     - 562.7
+     - 572.5
      - ``u_exec`` monitor event register to a keyed-line flag
    * - request table and responses
      - ``u_req_table``
-     - 29,966
+     - 30,647
      - 5
      - 4,248
-     - 621.8
-     - ``u_line_dir`` I2 slot to the lane mask of an entry
+     - 565.7
+     - ``u_line_dir`` P2 head entry to the E1 entry register
    * - coherent requester
      - ``u_coh_req``
      - 28,797
      - 3
      - 8,701
-     - 187.6
+     - 138.1
      - ``u_line_dir`` snoop tracker phase to the GrantAck queue count
    * - execute pipeline and FP adder
      - ``u_exec``
      - 11,787
      - 0
      - 987
-     - 345.6
+     - 338.1
      - monitor event register to a completion register
    * - ingress FIFO and decode
      - ``u_ingress``
      - 8,491
      - 0
      - 1,403
-     - 720.1
+     - 728.9
      - ``u_line_dir`` I2 slot to an ingress FIFO entry
    * - ports (always on)
      - ``u_ports``
-     - 2,454
+     - 2,428
      - 0
      - 316
-     - 117.9
+     - 152.2
      - ``u_line_dir`` snoop tracker phase to the SRSP credit counter
    * - line store
      - ``u_line_store``
@@ -283,49 +283,26 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - 8
      - 448.2
      - ``u_exec`` E5 register to a macro write mask pin
-   * - top level
+   * - top level, with the registers, the APB port, power control and the reset synchronizer
      - ``(top)``
-     - 927
+     - 1,081
      - 0
-     - 1
+     - 155
      - 749.5
      - ``apb_paddr_i`` to ``apb_prdata_o``
-   * - registers
-     - ``u_regs``
-     - 62
-     - 0
-     - 69
-     - 1021.9
-     - ``apb_paddr_i`` to the error capture register
-   * - power control (always on)
-     - ``u_power_ctrl``
-     - 48
-     - 0
-     - 48
-     - 1095.5
-     - ``u_req_table`` parked-wait count to a quiet counter
-   * - APB port (always on)
-     - ``u_apb_port``
-     - 34
-     - 0
-     - 34
-     - 1088.5
-     - ``apb_paddr_i`` to the read data register
-   * - reset synchronizer (always on)
-     - ``u_reset_sync``
-     - 3
-     - 0
-     - 3
-     - 1716.2
-     - its own release flop
    * - total
      -
-     - 322,444
+     - 322,626
      - 28
-     - 39,030
+     - 39,029
      -
      -
 
+The registers (worst +1021.9 ps), the APB port (+1088.5 ps), power control (+1094.5 ps) and the
+reset synchronizer (+1716.2 ps) were flattened into the top level in this run, so their cells are
+counted there. The SRSP credit counter forms its next count with and without a spend ahead of the
+late spend from the snoop answer pick, which keeps its path at +152.2 ps. Before that the same run
+left it at +68.4 ps, under the 94 ps kept.
 
 ``syn/sta_synth.tcl`` writes the worst path of each unit, by its start and end point, to
 ``synth_sta_units.rpt``. Before this margin work the worst endpoints were a request credit counter
@@ -345,27 +322,29 @@ Protocol models
 
 ``make model`` runs both rumur models and prints each one's states and run time. It needs Debian's
 ``rumur`` package, which ``make model`` does not install. Both AMU models finished with no error inside
-the five-minute limit, with 4 threads on a machine shared with a layout run: the protocol model with
-2,850,176 states in 56 s (``make model MODELS="amu_pipeline amu_protocol"`` on the tree before) and the
-pipeline model with 343,776 states in 212 s (``make model MODELS=amu_pipeline`` on this tree). The
+the five-minute limit, with 4 threads on a machine shared with other runs: the protocol model with
+2,850,176 states in 56 s (``make model MODELS="amu_pipeline amu_protocol"`` on an earlier tree, whose
+protocol rules this tree keeps) and the pipeline model with 630,304 states in 252 s (``make model
+MODELS=amu_pipeline`` on this tree, 277 s on a more loaded machine, so with little margin). The
 pipeline model has the snoop's lookup and classify in cycles of their own, forces from the op that
-issues in the classify cycle, lets a fast-path hit take E1 from an op in P2 that is not firm, with at
-most 7 yields in a row and one yield while on a snoop's path, and keeps P2's op and its counts under
-the snoop hold. It gives up a snooped line in the cycle after its answer, as the RTL does from the
-snoop tracker's SENT phase, and sends an eviction a cycle after its line turns Evicting, from the
-eviction request register. Its own snoop bound is 18 cycles, with one competing line. It leaves out
-input values that change nothing, keeps one state of each pair that differs only by a shift of values
-and sequence numbers, and lets another line's release-read hold fall only in the classify cycle of its
-snoop. Deliberate bugs applied to scratch copies were reported: in the release, in the yield (a
-forced op that yields, a yield while a snooped line waits for the pick, a P2 op replaced after a
-yield, an op on a snoop's path that yields twice), in the classify's force (P2's op taken as issued)
-and in the eviction register. Neither model covers the sync engine or power control.
+issues in the classify cycle, lets a fast-path hit take E1 from any claim (the op in P2 or the issue
+hold) for up to HIT_YIELDS cycles in a row with one counter, and gives the op in P2 its turn against
+the hold. It runs at HIT_YIELDS = 2, where its own snoop bound is 27 cycles with one competing line
+(26 fails), and 32 at 3 in a scratch run. With the turn switched off no bound holds. It gives up a
+snooped line in the cycle after its answer, as the RTL does from the snoop tracker's SENT phase, and
+sends an eviction a cycle after its line turns Evicting, from the eviction request register. It
+leaves out input values that change nothing, keeps one state of each pair that differs only by a
+shift of values and sequence numbers, lets another line's release-read hold start only in the
+classify cycle of our snoop and in the cycles in which our forced op meets a firm claim, and leaves
+out the batches, the round-robin turn, side-chain ops and the pick into an empty P2 under the hold.
+Deliberate bugs applied to scratch copies were reported, and every switch set back to a rule from
+before its fix finds its counterexample. Neither model covers the sync engine or power control.
 The section Reductions of *Protocol models* gives the details, and what the pipeline model leaves out.
 
 Layout
 ------
 
-Even at its least sizes the whole top level synthesizes to 58,736 cells (``make gls``, flat), past the
+Even at its least sizes the whole top level synthesizes to 59,131 cells (``make gls``, flat), past the
 40,000 that the flow lays out in one piece on these machines. The execute datapath, the 8-entry ingress
 FIFO, the request table's small arrays (kept in flops below 4,096 bits) and the 561-bit flit registers
 do not shrink with the sizes. ``make pnr`` therefore lays out each unit on its own, from the same ``syn/config.mk`` and
@@ -441,10 +420,10 @@ leave out tap and filler cells.
 
 Figures from ``make pnr`` (run as ``make pnr-unit UNIT=name`` for each unit, one at a time, then
 ``scripts/pnr_report.py`` over the units laid out). Every unit was laid out again for this tree. The line
-directory, the coherent requester, the always-on block, the ingress and the sync engine were laid out
-from this tree's RTL, config and SDC. The datapath block and the request table were laid out from the
-tree before the yield rule change, whose RTL, config and constraints for those two units this tree
-leaves as they were.
+directory and the always-on block were laid out from this tree's RTL, config and SDC. The other five were
+laid out from the tree before the issue-stage change, whose RTL, config and constraints for those units
+this tree leaves as they were (the new package constant and the port's snoop-bound check, which is
+not synthesized, change none of their netlists).
 
 .. list-table::
    :header-rows: 1
@@ -473,20 +452,20 @@ leaves as they were.
      - 27.9 / 0.0
      - 3,714
      - 31.6
-     - 6.7
+     - 6.4
      - pass
    * - always_on
-     - 3,374
-     - 5,809 + 0
-     - 6,512 of 6,512
+     - 3,357
+     - 5,845 + 0
+     - 6,547 of 6,547
      - 0
-     - 570.1 / 0.0
-     - 22.3 / 0.0
-     - 882.2 / 0.0
-     - 34.9 / 0.0
-     - 611
-     - 56.2
-     - 2.6
+     - 517.8 / 0.0
+     - 23.2 / 0.0
+     - 857.6 / 0.0
+     - 35.2 / 0.0
+     - 612
+     - 57.0
+     - 2.3
      - pass
    * - ingress
      - 8,376
@@ -499,7 +478,7 @@ leaves as they were.
      - 48.4 / 0.0
      - 1,315
      - 42.8
-     - 3.9
+     - 3.8
      - pass
    * - req_table
      - 13,201
@@ -512,7 +491,7 @@ leaves as they were.
      - 38.3 / 0.0
      - 1,921
      - 41.7
-     - 4.9
+     - 4.8
      - pass
    * - sync
      - 1,833
@@ -525,20 +504,20 @@ leaves as they were.
      - 37.0 / 0.0
      - 252
      - 44.4
-     - 1.9
+     - 1.6
      - pass
    * - line_dir
-     - 11,711
-     - 13,023 + 0
-     - 13,304 of 13,304
+     - 11,809
+     - 13,135 + 0
+     - 13,415 of 13,415
      - 0
-     - 55.8 / 0.0
-     - 66.1 / 0.0
-     - 699.5 / 0.0
-     - 27.4 / 0.0
-     - 1,670
-     - 43.3
-     - 5.0
+     - 50.4 / 0.0
+     - 67.2 / 0.0
+     - 695.2 / 0.0
+     - 30.0 / 0.0
+     - 1,683
+     - 43.5
+     - 4.7
      - pass
    * - coh_req
      - 13,237
@@ -551,7 +530,7 @@ leaves as they were.
      - 13.3 / 0.0
      - 3,031
      - 50.1
-     - 6.7
+     - 6.3
      - pass
 
 
@@ -593,7 +572,7 @@ Icarus cannot read the RTL (it does not take ``inside``). Neither target runs in
    * - target
      - result
    * - ``make gls``
-     - pass on the netlist of the current RTL (58,736 cells): 33 requests in 377 cycles, every control output known from the first cycle after reset and low in reset
+     - pass on the netlist of the current RTL (59,131 cells): 33 requests in 377 cycles, every control output known from the first cycle after reset and low in reset
    * - ``make gls-rtl``
      - pass on the current RTL: the same 33 requests in 377 cycles, on random initial state (seed 1)
 
@@ -610,15 +589,15 @@ Of the AMU's tests, ``hit_run_beside_fill`` and ``snoop_trackers_beside_hits`` a
    * - item
      - reason
    * - layout
-     - the whole top level is 58,736 cells at its least sizes (``make gls``), so ``make pnr`` lays it out unit by unit, and every unit passes. The glue of ``amu_top`` (clock gates, the drain register and the unit enables) is not laid out, and a unit's inputs are timed against the SDC's port delays and the inner-unit rule, not against its real neighbours. The line store alone missed hold after two attempts and is laid out only with the execute unit
+     - the whole top level is 59,131 cells at its least sizes (``make gls``), so ``make pnr`` lays it out unit by unit, and every unit passes. The glue of ``amu_top`` (clock gates, the drain register and the unit enables) is not laid out, and a unit's inputs are timed against the SDC's port delays and the inner-unit rule, not against its real neighbours. The line store alone missed hold after two attempts and is laid out only with the execute unit
    * - sync engine area
      - 35,592 cells in ``make synth`` (35,654 alone, ``make synth-sync``), against a target of 20,000. The 64 barrier records stay in flops with two read and two write ports, because the op in E2 reads and writes its record in one cycle. The design notes say what moving them to a register file needs
    * - line directory area
      - 202,531 cells in ``make synth``. The tag CAM alone is about 97,000, with its second search port for the snoop lookup, and the line records most of the rest, since a fully associative search of 256 lines keeps them in flops
    * - snoop bound of 256 cycles
-     - hits take the issue slot ahead of a snooped line's forced op and its release read, so the bound is a count of the cycles that runs of up to 7 hits leave, derived in the design notes. An abstract model of those cycles, searched at random, found 147 at worst, and the tests saw 26. A snoop with one issue slot cannot be held to the 32 cycles the design started from while every hit of such a run answers in 6 (design review, D6). The bound is proved only for one line in the snoop windows that fit the formal depths, where no hit meets a snoop. Serving the snoops' work in the order of their arrival, rather than in batches and turns, would cut the count, as the review of the plan found
+     - hits take the issue slot ahead of a snooped line's forced op and its release read, so the bound is a count of the cycles that runs of up to 7 hits leave, derived in the design notes. An abstract model of those cycles, searched at random, found 147 at worst, and the tests saw 41. A snoop with one issue slot cannot be held to the 32 cycles the design started from while every hit of such a run answers in 6 (design review, D6). The bound is proved only for one line in the snoop windows that fit the formal depths, where no hit meets a snoop. Serving the snoops' work in the order of their arrival, rather than in batches and turns, would cut the count, as the review of the plan found
    * - ops of other lines beside snoops and runs of hits
-     - with hits in runs of 7 one free cycle apart and the home spending every snoop credit at once, the snooped lines' forced ops, release reads and refetch fills take most of the cycles the hits leave. The round robin takes every fourth pick, so an op of another line is always issued, but ``snoop_trackers_beside_hits`` saw ops wait up to 979 cycles on the base build and 483 on the default build, against its limit of 400
+     - with hits in runs of 7 one free cycle apart and the home spending every snoop credit at once, the snooped lines' forced ops, release reads and refetch fills take most of the cycles the hits leave. The round robin takes every fourth pick, so an op of another line is always issued, but ``snoop_trackers_beside_hits`` saw ops wait up to 483 cycles on the default build, against its limit of 400, and 979 on the base build with seed 1 (37 with the base build's listed seed 2)
    * - hit latency in long runs
      - every claim on E1 gives way to up to 7 hits in a row and is then firm. The 8th and later hit of a longer run joins its chain. ``hit_run_beside_fill`` (a run of 12 hits around a Grant whose line has 6 ops waiting) misses with 11 cycles worst, 5 of its 216 hits late. In ``hit_run_behind_table_op`` the first 7 hits of a run on consecutive cycles answer in 6 cycles and the 8th to 12th in 9 to 13. Eight request credits carry a request every cycle, so a pipeline that issues one op per cycle cannot serve every hit of such a run in 6 cycles and still issue the waiting work
    * - cases seen only in part

@@ -1530,8 +1530,8 @@ Budgets
        An abstract cycle model of the free cycles (four trackers used again
        at once, hits in runs of 8 one free cycle apart, without the
        round-robin turn), searched at random, gave 147 at worst.
-       ``snoop_bound`` measured 26 and ``snoop_trackers_beside_hits`` 24
-       (their lines of the ``make test`` list, run alone).
+       In the CI run of this tree ``snoop_bound`` measured 41 and
+       ``snoop_trackers_beside_hits`` 22.
 
 Busy lines are bounded by the 128 entries plus the 40 lines in writeback, so
 with 256 lines there is always a line the evictor can take.

@@ -30,9 +30,10 @@ a build that contains it.
 Rows that name the protocol or pipeline model rely on ``make model``. In its
 last run neither model found an error, and both finished inside the
 five-minute limit of the target, the protocol model with 2,850,176 states in
-56 s and the pipeline model with 343,776 states in 212 s, with the yield of
-an op in P2 to a hit, the fill heads that yield, the snoop's own CAM port,
-its classify cycle and the one yield on a snoop's path modelled.
+56 s and the pipeline model with 630,304 states in 252 s, with the yields of
+every claim on E1 to hits under one counter, the turn of the op in P2
+against the issue hold, the fill heads that yield, the snoop's own CAM port
+and its classify cycle modelled.
 
 .. list-table::
    :header-rows: 1
@@ -611,7 +612,7 @@ its classify cycle and the one yield on a snoop's path modelled.
      - ``cold_line_stream`` reports the drop count where no hits run.
    * - D4
      - The architecture lays out the whole top level at reduced sizes. At
-       the least legal sizes the top level still synthesizes to 58,736
+       the least legal sizes the top level still synthesizes to 59,131
        cells flat, over the 40,000 the flow takes in one piece, because the
        execute datapath, the ingress FIFO, the flit registers and the
        table's arrays do not scale with the size parameters.

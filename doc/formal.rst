@@ -409,18 +409,16 @@ Why each depth covers its property:
 The checks are live at these depths. With ``SNOOP_BOUND`` set to 10 by hand,
 ``snoop_fill`` fails ``snoop_answered_in_time`` in cycle 27.
 
-The times are from one run of ``make formal JOBS=2`` on this tree, two tasks
-at a time on the eight cores of a machine that was running a layout on four
-of them. The whole target took 626 s. ``snoop_held`` took 405 s and
-``snoop_fill`` 298 s. The other tasks took 27 s to 164 s each. Wall time
-counts from the start of the task's own sby run and includes about 20 s of
-model building. Two earlier runs, on the first version of the yield rule
-with a snoop's classified op on its path, took 766 s and 804 s with
-``snoop_held`` at 765 s and 804 s, under a heavier load.
+The times are from the CI run of this tree, eight tasks at once on the eight
+cores of a machine that was also running a model check. The whole target took
+508 s. ``snoop_held`` took 507 s and ``snoop_fill`` 373 s. The other tasks took
+23 s to 153 s each. Wall time counts from the start of the task's own sby run
+and includes about 20 s of model building. Runs of the two snoop tasks alone,
+two at a time on a machine running layouts, took 721 s to 771 s each.
 
 Every task has a time-out of 1,800 s in ``formal/amu.sby`` and must finish
-within half of it. The longest, ``snoop_held``, took 405 s in the run above
-and up to 804 s under load, which leaves little margin. Its last two steps
+within half of it. The longest, ``snoop_held``, took 507 s in the run above
+and up to 771 s under load, which leaves little margin. Its last two steps
 take most of that, so a deeper held proof is unlikely to stay within half
 its time-out. A time-out
 counts from the start of its sby run, which is why each task is a run of its
