@@ -636,8 +636,9 @@ Coherent requester
 - A snoop looks up the CAM through its own search port and closes its line. The release
   waits for every op issued up to the close, reads the line if dirty, answers
   and invalidates. A Filling line whose head op has not issued issues it with
-  the fill at top priority first. A held line with ops waiting and none in
-  flight lets its oldest op issue at top priority first.
+  the fill first. A held line with ops waiting and none in flight lets its
+  oldest op issue first. Snooped lines are picked ahead of other lines, but
+  hits may take E1 first (Hits beside fills and snoops).
 - The line is given up in the cycle after its SnpResp is taken, or after its
   read for SnpRespData. The tracker is then in its SENT phase, and the line
   record write is decoded from that phase register, so the answer selection

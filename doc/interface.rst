@@ -895,15 +895,14 @@ SnpResp if it is clean.
        Snoop's cycle)
      - SnpResp at once, without a protocol error. The fetch goes on.
    * - Grant received, first op not yet issued
-     - The first op issues with the fill, ahead of waiting ops of lines not
-       snooped. The release follows that op's line store write.
+     - The first op issues with the fill. The release follows that op's line
+       store write.
    * - Grant received, first op in flight
      - The release follows that op's line store write.
    * - held, ops in flight
      - The release follows every op issued by the close.
    * - held, nothing in flight, ops waiting
-     - The oldest waiting op issues first, ahead of waiting ops of lines not
-       snooped, then the release.
+     - The oldest waiting op issues first, then the release.
    * - held, nothing waiting
      - Released at once.
    * - being given back (picked for a WriteBack or Evict, no WbAck yet)
@@ -1214,8 +1213,8 @@ close and release, and the drain) are written against the rules below:
   Evicting from the cycle the evictor picks it, so a later snoop finds it
   being given back.
 - A snooped line whose Grant has arrived but whose first op has not issued
-  issues that op with its fill at top priority, and is released only after
-  that op's line store write.
+  issues that op with its fill, and is released only after that op's line
+  store write.
 - When our link-up falls, the peers cancel every transaction with us, the
   home drops our ownership and ends pending snoops as misses, and after the
   rise both sides issue full initial credits.
@@ -1237,8 +1236,10 @@ forced it listed in the protocol model notes:
   otherwise.
 - Lines with a snoop waiting issue first, in batches by lowest slot, then
   lines with a fill waiting by lowest slot, and then every other ready line
-  in round robin. A stream of fills therefore cannot hold back a release,
-  and a line snooped again and again cannot hold back another snooped line.
+  in round robin, which also takes every fourth pick while the first two
+  groups keep the pick. A stream of fills therefore cannot hold back a
+  release, a line snooped again and again cannot hold back another snooped
+  line, and neither can hold back the other lines.
   The 256 cycles stated above are derived from the design as built, with at
   most four snoops in progress and hits taking the issue slot beside them.
 - The home accepts a WriteBack or Evict that overtakes our GrantAck, may Retry
