@@ -167,6 +167,11 @@ close, and the release waits for them.
   picked or can no longer issue, and only then take the snooped lines that
   waited meanwhile. A line of a low slot snooped again and again therefore
   cannot hold back one of a higher slot.
+- After three picks in a row of snooped or filling lines while another line
+  is ready, the round robin takes the next pick. Beside runs of hits the
+  table gets one cycle in 8 or 9, and a steady supply of snoops and refetch
+  fills would otherwise keep every other line waiting
+  (``snoop_trackers_beside_hits``).
 - Picks dropped in P2 are counted in simulation
   (``u_line_dir.u_line_chain.p2_drop_count_q``). ``cold_line_stream``
   reports the count.
@@ -637,8 +642,9 @@ Coherent requester
   waits for every op issued up to the close, reads the line if dirty, answers
   and invalidates. A Filling line whose head op has not issued issues it with
   the fill first. A held line with ops waiting and none in flight lets its
-  oldest op issue first. Snooped lines are picked ahead of other lines, but
-  hits may take E1 first (Hits beside fills and snoops).
+  oldest op issue first. Snooped lines are picked ahead of other lines,
+  except for the round robin's turn, and hits may take E1 first (Hits beside
+  fills and snoops).
 - The line is given up in the cycle after its SnpResp is taken, or after its
   read for SnpRespData. The tracker is then in its SENT phase, and the line
   record write is decoded from that phase register, so the answer selection
