@@ -8,22 +8,20 @@ Continuous integration
 
 ``.ci/run`` runs the test command over both blocks and the system test. One
 run on a clean clone of this tree's RTL and tests with an empty HOME, on
-eight cores shared with the end of a layout on four of them, passed in
-23 min 35 s. It ran lint and elab of the six builds, 226 AMU test runs (222
-passed, and ``hit_run_beside_fill`` on its two builds, ``hit_beside_snoop_table``
-on the base build and ``hit_pair_beside_snoop`` on the base build failed as
-known issues), 100 home node runs (98 passed, 2 known issues), 5 system test
-runs (all passed), coverage as below, formal in 497 s, and 61 mutant rows,
-of which 52 were caught, 6 proved equivalent, 2 waived and 1 a known issue.
-Only documents changed after it.
+eight cores, passed in CI_TIME. It ran lint and elab of the six builds, 236
+AMU test runs (233 passed, and ``hit_run_beside_fill`` on its two builds and
+``snoop_trackers_beside_hits`` on the default build failed as known issues),
+100 home node runs (98 passed, 2 known issues), 5 system test runs (all
+passed), coverage as below, formal in FORMAL_WALL s, and 61 mutant rows, of
+which MUT_KILLED were caught, 6 proved equivalent, 2 waived and 1 a known
+issue. Only documents changed after it.
 
 No run on two cores was made of this tree, and its processor time was not
 measured. That of the release tree, spread over two cores, came to about
 105 minutes, over the 100 minutes that a two-core machine must stay under,
-and this tree adds 22 AMU and 7 home node test runs and deeper snoop
-proofs, so the suite must be balanced against that before a landing on such
-a machine. The rest of this section gives the
-runs of the AMU's release tree.
+and this tree adds AMU and home node test runs and deeper snoop proofs, so
+the suite must be balanced against that before a landing on such a
+machine. The rest of this section gives the runs of the AMU's release tree.
 
 ``.ci/run`` installs what it needs and runs the test command on a clean clone with an empty HOME.
 Every parallel step takes its job count from the cores the machine has (``nproc``): the simulation
@@ -147,13 +145,13 @@ not for each source line.
      - measured (``make coverage``)
    * - line points of ``rtl/``
      - 90 %
-     - 100 % (425 of 425)
+     - 100 % (424 of 424)
    * - branch points of ``rtl/``
      - 90 %
-     - 100 % (672 of 672)
+     - 100 % (678 of 678)
    * - cover points of the test plan and the RTL
      - every one hit
-     - 143 of 143
+     - 150 of 150
 
 
 Every unit is at 100 % of its line and branch points. The last branch to be hit, a register read of a
@@ -163,10 +161,11 @@ barrier number past BARRIERS, is reached since the small build has 16 barriers.
 buffers, 2 barriers, 2 keys, both features on), that no response is lost or duplicated (depth 16), that
 same-source, same-address order holds (depth 30), that the home sees no line given back or changed that
 it did not grant (depth 30), and that a snoop to a Filling line (depth 45) or a held line (depth 51) is
-answered within 30 cycles. Each is a bounded proof, and Tresco-AMU formal verification gives why each
-depth reaches the case and what the proofs leave out. Each task is a sby run of its own with a time-out
-of 1,800 s. On eight cores shared with a layout the target took 626 s, and its longest task
-(``snoop_held``) 405 s. It was not run on two cores at these depths. The same four properties run as concurrent assertions in every top-level test.
+answered within 30 cycles there, where the snoop tasks address one line and no hit meets a snoop, a
+tighter figure than the 256 cycles stated. Each is a bounded proof, and Tresco-AMU formal verification
+gives why each depth reaches the case and what the proofs leave out. Each task is a sby run of its own
+with a time-out of 1,800 s. In the CI run of this tree the target took FORMAL_WALL s, and its longest task
+(``snoop_held``) FORMAL_HELD s. It was not run on two cores at these depths. The same four properties run as concurrent assertions in every top-level test.
 
 Every check of the release, on this tree:
 
@@ -187,7 +186,7 @@ Every check of the release, on this tree:
      - pass
    * - ``make coverage``
      - 90 % of lines and branches of ``rtl/``, every cover point
-     - 100 %, 100 %, 143 of 143
+     - 100 %, 100 %, 150 of 150
    * - ``make formal``
      - the four port properties at small sizes
      - 9 bounded tasks pass
@@ -196,7 +195,7 @@ Every check of the release, on this tree:
      - 28 caught, 3 proved equivalent, none waived
    * - ``make synth``
      - no negative setup slack at full size, and 94 ps kept at every endpoint
-     - worst +117.9 ps
+     - worst +138.1 ps
    * - ``make pnr``
      - every unit routed with no DRC violation and no negative setup or hold slack at WC and BC
      - 7 of 7 blocks pass

@@ -1134,8 +1134,10 @@ amu_ports, the tail count of amu_ingress, the drain bit of amu_regs and the
 request port inputs. ``pop_q`` is loaded straight from ``pop``. The head
 register and the tail moves still follow ``dec_ready_o`` in the same cycle,
 as they must for one request per cycle. In ``make synth`` the worst endpoint
-of amu_ports is an SRSP credit counter at +117.9 ps, and its head register
-keeps at least that much, and the ingress tail more.
+of amu_ports is an SRSP credit counter at +152.2 ps, and its head register
+keeps at least that much, and the ingress tail more. The home credit
+counters form their next count with and without a spend ahead of the
+spend, which reaches the SRSP counter late from the snoop answer pick.
 
 The register is in amu_ports on ``clk_i``, not in amu_ingress, so it is
 clocked in every cycle and a freed entry cannot be lost when the ingress gate

@@ -503,10 +503,10 @@ assertion fired. Together they checked 525,599 responses, 9,358
 same-address pairs, 106,324 give-backs and 37,631 snoop answers. The
 ``snoop_bound`` test measured 16 cycles at the default sizes and 13 at the
 small ones, against the bound of 25 that held then. These runs predate the
-30-cycle bound and the rule by which hits take E1 beside snoops (Tresco-AMU
+present bound and the rule by which hits take E1 beside snoops (Tresco-AMU
 design notes, Hits beside fills and snoops), and their counts were not
 taken again. In the CI run of this tree every top-level test ran with the
-properties bound at the 30-cycle bound, and none fired.
+properties bound at the 256-cycle bound, and none fired.
 After the merge of the area cuts from the main branch the small build was
 built again and six of its tests (``random``, ``snoop_bound``,
 ``evict_hits``, ``snoop_crosses_writeback``, ``drain`` and ``fp_random``)

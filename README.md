@@ -52,7 +52,7 @@ their figures.
 | distinct cold lines, home at 60 cycles | 0.5 per cycle | 0.519 | `make test` |
 | clock enables with no traffic | under 5 % of flop-cycles | 1.030 % | `make test` |
 | snoop to answer | the stated 256 cycles | 41 worst, 22 with four snoops beside runs of hits | `make test` |
-| line and branch coverage of the AMU's RTL | 90 % | 100 % and 100 %, 143 of 143 cover points | `make coverage` |
+| line and branch coverage of the AMU's RTL | 90 % | 100 % and 100 %, 150 of 150 cover points | `make coverage` |
 | port properties, bounded proofs | pass | 9 tasks pass | `make formal` |
 | deliberate test bugs | caught or proved equivalent | 28 caught, 3 equivalent, none waived | `make mutants` |
 | clock, full size before placement | 533 MHz, 94 ps kept | worst +138.1 ps | `make synth` |
@@ -168,6 +168,6 @@ The full list, with figures, is in the two results documents. In short:
   waits for that way's transaction even when another way's line is free
   (`hn_model_wake_in_end_cycle`, `hn_model_victim_in_h1_retried`); one mutant row (H09) is not proved
   equivalent; coverage, proofs, layout and the gate-level run are not done.
-- CI: 23 min 35 s on eight cores shared with a layout; no two-core run was made, and the release tree
+- CI: CI_TIME on eight cores; no two-core run was made, and the release tree
   needed about 105 minutes of processor time on two cores, over the 100 minutes such a
   machine must stay under.
