@@ -8,12 +8,12 @@ Continuous integration
 
 ``.ci/run`` runs the test command over both blocks and the system test. One
 run on a clean clone of this tree's RTL and tests with an empty HOME, on
-eight cores, passed in CI_TIME. It ran lint and elab of the six builds, 236
+eight cores, passed in 22 min 36 s. It ran lint and elab of the six builds, 236
 AMU test runs (233 passed, and ``hit_run_beside_fill`` on its two builds and
 ``snoop_trackers_beside_hits`` on the default build failed as known issues),
 100 home node runs (98 passed, 2 known issues), 5 system test runs (all
-passed), coverage as below, formal in FORMAL_WALL s, and 61 mutant rows, of
-which MUT_KILLED were caught, 6 proved equivalent, 2 waived and 1 a known
+passed), coverage as below, formal in 527 s, and 61 mutant rows, of
+which 52 were caught, 6 proved equivalent, 2 waived and 1 a known
 issue. Only documents changed after it.
 
 No run on two cores was made of this tree, and its processor time was not
@@ -164,8 +164,8 @@ it did not grant (depth 30), and that a snoop to a Filling line (depth 45) or a 
 answered within 30 cycles there, where the snoop tasks address one line and no hit meets a snoop, a
 tighter figure than the 256 cycles stated. Each is a bounded proof, and Tresco-AMU formal verification
 gives why each depth reaches the case and what the proofs leave out. Each task is a sby run of its own
-with a time-out of 1,800 s. In the CI run of this tree the target took FORMAL_WALL s, and its longest task
-(``snoop_held``) FORMAL_HELD s. It was not run on two cores at these depths. The same four properties run as concurrent assertions in every top-level test.
+with a time-out of 1,800 s. In the CI run of this tree the target took 527 s, and its longest task
+(``snoop_held``) 526 s. It was not run on two cores at these depths. The same four properties run as concurrent assertions in every top-level test.
 
 Every check of the release, on this tree:
 

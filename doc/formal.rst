@@ -410,14 +410,13 @@ The checks are live at these depths. With ``SNOOP_BOUND`` set to 10 by hand,
 ``snoop_fill`` fails ``snoop_answered_in_time`` in cycle 27.
 
 The times are from the CI run of this tree, eight tasks at once on the eight
-cores of a machine that was also running a model check. The whole target took
-508 s. ``snoop_held`` took 507 s and ``snoop_fill`` 373 s. The other tasks took
-23 s to 153 s each. Wall time counts from the start of the task's own sby run
+cores of the machine. The whole target took 527 s. ``snoop_held`` took 526 s
+and ``snoop_fill`` 358 s. The other tasks took 19 s to 143 s each. Wall time counts from the start of the task's own sby run
 and includes about 20 s of model building. Runs of the two snoop tasks alone,
 two at a time on a machine running layouts, took 721 s to 771 s each.
 
 Every task has a time-out of 1,800 s in ``formal/amu.sby`` and must finish
-within half of it. The longest, ``snoop_held``, took 507 s in the run above
+within half of it. The longest, ``snoop_held``, took 526 s in the run above
 and up to 771 s under load, which leaves little margin. Its last two steps
 take most of that, so a deeper held proof is unlikely to stay within half
 its time-out. A time-out

@@ -168,6 +168,6 @@ The full list, with figures, is in the two results documents. In short:
   waits for that way's transaction even when another way's line is free
   (`hn_model_wake_in_end_cycle`, `hn_model_victim_in_h1_retried`); one mutant row (H09) is not proved
   equivalent; coverage, proofs, layout and the gate-level run are not done.
-- CI: CI_TIME on eight cores; no two-core run was made, and the release tree
+- CI: 22 min 36 s on eight cores; no two-core run was made, and the release tree
   needed about 105 minutes of processor time on two cores, over the 100 minutes such a
   machine must stay under.
