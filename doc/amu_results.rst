@@ -8,22 +8,20 @@ Continuous integration
 
 ``.ci/run`` runs the test command over both blocks and the system test. One
 run on a clean clone of this tree's RTL and tests with an empty HOME, on
-eight cores shared with the end of a layout on four of them, passed in
-23 min 35 s. It ran lint and elab of the six builds, 226 AMU test runs (222
-passed, and ``hit_run_beside_fill`` on its two builds, ``hit_beside_snoop_table``
-on the base build and ``hit_pair_beside_snoop`` on the base build failed as
-known issues), 100 home node runs (98 passed, 2 known issues), 5 system test
-runs (all passed), coverage as below, formal in 497 s, and 61 mutant rows,
-of which 52 were caught, 6 proved equivalent, 2 waived and 1 a known issue.
-Only documents changed after it.
+eight cores, passed in 22 min 36 s. It ran lint and elab of the six builds, 236
+AMU test runs (233 passed, and ``hit_run_beside_fill`` on its two builds and
+``snoop_trackers_beside_hits`` on the default build failed as known issues),
+100 home node runs (98 passed, 2 known issues), 5 system test runs (all
+passed), coverage as below, formal in 527 s, and 61 mutant rows, of
+which 52 were caught, 6 proved equivalent, 2 waived and 1 a known
+issue. Only documents changed after it.
 
 No run on two cores was made of this tree, and its processor time was not
 measured. That of the release tree, spread over two cores, came to about
 105 minutes, over the 100 minutes that a two-core machine must stay under,
-and this tree adds 22 AMU and 7 home node test runs and deeper snoop
-proofs, so the suite must be balanced against that before a landing on such
-a machine. The rest of this section gives the
-runs of the AMU's release tree.
+and this tree adds AMU and home node test runs and deeper snoop proofs, so
+the suite must be balanced against that before a landing on such a
+machine. The rest of this section gives the runs of the AMU's release tree.
 
 ``.ci/run`` installs what it needs and runs the test command on a clean clone with an empty HOME.
 Every parallel step takes its job count from the cores the machine has (``nproc``): the simulation
@@ -78,12 +76,24 @@ Figures from ``make test``, default build, home latency 60 cycles.
      - ``hit_beside_fill``, ``hit_beside_snoop``
    * - line-store hit beside a snoop while 12 table ops issue, on another line or on the snooped line, at every offset from 3 cycles before the Snoop to 8 after, for 12 or more Snoop placements
      - at most 6 cycles
-     - 6 cycles with FP adds issuing (default build) and with an ADD chain on the snooped line (base build). With an ADD chain on another line (base build) 9 of 228 hits took 9 cycles, each in the snoop hold cycle (missed, see the known issues)
+     - 6 cycles, default and base builds
      - ``hit_beside_snoop_table``, ``hit_beside_snooped_table``
-   * - line-store hit, two on consecutive cycles beside a snoop while 12 table ops issue on the snooped line
+   * - line-store hit, single and in pairs, beside a Snoop of a dirty line while 12 ADDs of another line issue one per cycle, so the release read meets the snoop hold, the Snoop from a Grant to 25 cycles after it and the hits from 3 before it to 8 after
      - at most 6 cycles
-     - 6 cycles on the default build. On the base build 2 of 456 hits took 9 cycles, each the second hit meeting the forced op or the pick of the snooped line after its one yield (missed, see the known issues)
-     - ``hit_pair_beside_snoop``
+     - 6 cycles for all 936 hits on each of the default and base builds
+     - ``hit_beside_snoop_hold``
+   * - line-store hit, two on consecutive cycles beside a snoop of the line whose ops issue
+     - at most 6 cycles
+     - 6 cycles, default and base builds
+     - ``hit_pair_beside_snoop``, ``hit_pair_beside_snooped``
+   * - line-store hit behind two barrier waits (default build) or two decode errors (base build) beside a snoop
+     - at most 6 cycles
+     - 6 cycles
+     - ``hit_behind_side_ops``
+   * - every hit of runs of 2 to 7 hits on consecutive cycles beside each of the cases above
+     - at most 6 cycles
+     - 6 cycles for every hit held to the target, default and base builds
+     - ``hit_run_beside_snoop``
    * - line-store hit, in a run of 12 hits on consecutive cycles around a Grant whose line has 6 ops waiting
      - at most 6 cycles
      - 11 cycles worst, 5 of 216 hits late (missed, see the known issues)
@@ -117,9 +127,9 @@ Figures from ``make test``, default build, home latency 60 cycles.
      - 1.030 % with nothing held, and the same with 96 waits parked on 32 keys and 48 lines held
      - ``idle_power``
    * - snoop answered, snoop to answer on the ports
-     - the stated 30 cycles
-     - 18 cycles worst in a random snoop stream, 18 with four snoops and eight fills competing, 17 against queued GrantAcks, 12 during a drain, 9 in an eviction stream, 12 with dirty snoops arriving behind a clean one
-     - ``snoop_bound``, ``close_snoop_contended``, ``snoop_grantack_contention``, ``snoop_during_drain``, ``snoop_answer_order``, ``snoop_progress_boundary``, ``snoop_meets_eviction_placed``
+     - the stated 256 cycles
+     - 41 cycles worst in a random snoop stream with hits, 18 with four snoops and eight fills competing, 16 against queued GrantAcks, 12 during a drain, 12 with dirty snoops arriving behind a clean one, 22 with four snoop credits in use beside runs of 7 hits
+     - ``snoop_bound``, ``close_snoop_contended``, ``snoop_grantack_contention``, ``snoop_during_drain``, ``snoop_answer_order``, ``snoop_progress_boundary``, ``snoop_meets_eviction_placed``, ``snoop_trackers_beside_hits``
 
 
 ``make coverage`` merges the data of every run of the test list over the five builds and the unit
@@ -135,13 +145,13 @@ not for each source line.
      - measured (``make coverage``)
    * - line points of ``rtl/``
      - 90 %
-     - 100 % (425 of 425)
+     - 100 % (424 of 424)
    * - branch points of ``rtl/``
      - 90 %
-     - 100 % (672 of 672)
+     - 100 % (678 of 678)
    * - cover points of the test plan and the RTL
      - every one hit
-     - 143 of 143
+     - 150 of 150
 
 
 Every unit is at 100 % of its line and branch points. The last branch to be hit, a register read of a
@@ -151,10 +161,11 @@ barrier number past BARRIERS, is reached since the small build has 16 barriers.
 buffers, 2 barriers, 2 keys, both features on), that no response is lost or duplicated (depth 16), that
 same-source, same-address order holds (depth 30), that the home sees no line given back or changed that
 it did not grant (depth 30), and that a snoop to a Filling line (depth 45) or a held line (depth 51) is
-answered within 30 cycles. Each is a bounded proof, and Tresco-AMU formal verification gives why each
-depth reaches the case and what the proofs leave out. Each task is a sby run of its own with a time-out
-of 1,800 s. On eight cores shared with a layout the target took 626 s, and its longest task
-(``snoop_held``) 405 s. It was not run on two cores at these depths. The same four properties run as concurrent assertions in every top-level test.
+answered within 30 cycles there, where the snoop tasks address one line and no hit meets a snoop, a
+tighter figure than the 256 cycles stated. Each is a bounded proof, and Tresco-AMU formal verification
+gives why each depth reaches the case and what the proofs leave out. Each task is a sby run of its own
+with a time-out of 1,800 s. In the CI run of this tree the target took 527 s, and its longest task
+(``snoop_held``) 526 s. It was not run on two cores at these depths. The same four properties run as concurrent assertions in every top-level test.
 
 Every check of the release, on this tree:
 
@@ -175,7 +186,7 @@ Every check of the release, on this tree:
      - pass
    * - ``make coverage``
      - 90 % of lines and branches of ``rtl/``, every cover point
-     - 100 %, 100 %, 143 of 143
+     - 100 %, 100 %, 150 of 150
    * - ``make formal``
      - the four port properties at small sizes
      - 9 bounded tasks pass
@@ -184,7 +195,7 @@ Every check of the release, on this tree:
      - 28 caught, 3 proved equivalent, none waived
    * - ``make synth``
      - no negative setup slack at full size, and 94 ps kept at every endpoint
-     - worst +117.9 ps
+     - worst +138.1 ps
    * - ``make pnr``
      - every unit routed with no DRC violation and no negative setup or hold slack at WC and BC
      - 7 of 7 blocks pass
@@ -200,10 +211,10 @@ Synthesis
 ---------
 
 ``make synth`` (ASAP7, default sizes, FP_EN and SYNC_EN 1, hierarchical synthesis, slow corner, before
-placement and with ideal clocks) gives 322,444 cells and 28 register-file macros. Flops are counted
+placement and with ideal clocks) gives 322,626 cells and 28 register-file macros. Flops are counted
 from the Yosys elaboration by ``scripts/flop_count.py``, with the RAM macros left out. We keep 94 ps (5 %
 of the period) of setup slack at every endpoint as the allowance for clock skew and wire delay, since
-the full-size design is not laid out here. Every endpoint keeps it, the worst at +117.9 ps.
+the full-size design is not laid out here. Every endpoint keeps it, the worst at +138.1 ps.
 
 .. list-table::
    :header-rows: 1
@@ -217,52 +228,52 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - worst path, start to end
    * - line directory, chains and snoop trackers
      - ``u_line_dir``
-     - 202,531
+     - 202,032
      - 4
-     - 19,527
-     - 308.7
-     - FP add hazard slot register to a round-robin position of the issue pick
+     - 19,526
+     - 282.6
+     - snoop tracker phase to a snoop-first pick bit
    * - sync engine
      - ``g_sync``
-     - 35,592
+     - 35,611
      - 0
      - 3,685
-     - 562.7
+     - 572.5
      - ``u_exec`` monitor event register to a keyed-line flag
    * - request table and responses
      - ``u_req_table``
-     - 29,966
+     - 30,647
      - 5
      - 4,248
-     - 621.8
-     - ``u_line_dir`` I2 slot to the lane mask of an entry
+     - 565.7
+     - ``u_line_dir`` P2 head entry to the E1 entry register
    * - coherent requester
      - ``u_coh_req``
      - 28,797
      - 3
      - 8,701
-     - 187.6
+     - 138.1
      - ``u_line_dir`` snoop tracker phase to the GrantAck queue count
    * - execute pipeline and FP adder
      - ``u_exec``
      - 11,787
      - 0
      - 987
-     - 345.6
+     - 338.1
      - monitor event register to a completion register
    * - ingress FIFO and decode
      - ``u_ingress``
      - 8,491
      - 0
      - 1,403
-     - 720.1
+     - 728.9
      - ``u_line_dir`` I2 slot to an ingress FIFO entry
    * - ports (always on)
      - ``u_ports``
-     - 2,454
+     - 2,428
      - 0
      - 316
-     - 117.9
+     - 152.2
      - ``u_line_dir`` snoop tracker phase to the SRSP credit counter
    * - line store
      - ``u_line_store``
@@ -271,49 +282,26 @@ the full-size design is not laid out here. Every endpoint keeps it, the worst at
      - 8
      - 448.2
      - ``u_exec`` E5 register to a macro write mask pin
-   * - top level
+   * - top level, with the registers, the APB port, power control and the reset synchronizer
      - ``(top)``
-     - 927
+     - 1,081
      - 0
-     - 1
+     - 155
      - 749.5
      - ``apb_paddr_i`` to ``apb_prdata_o``
-   * - registers
-     - ``u_regs``
-     - 62
-     - 0
-     - 69
-     - 1021.9
-     - ``apb_paddr_i`` to the error capture register
-   * - power control (always on)
-     - ``u_power_ctrl``
-     - 48
-     - 0
-     - 48
-     - 1095.5
-     - ``u_req_table`` parked-wait count to a quiet counter
-   * - APB port (always on)
-     - ``u_apb_port``
-     - 34
-     - 0
-     - 34
-     - 1088.5
-     - ``apb_paddr_i`` to the read data register
-   * - reset synchronizer (always on)
-     - ``u_reset_sync``
-     - 3
-     - 0
-     - 3
-     - 1716.2
-     - its own release flop
    * - total
      -
-     - 322,444
+     - 322,626
      - 28
-     - 39,030
+     - 39,029
      -
      -
 
+The registers (worst +1021.9 ps), the APB port (+1088.5 ps), power control (+1094.5 ps) and the
+reset synchronizer (+1716.2 ps) were flattened into the top level in this run, so their cells are
+counted there. The SRSP credit counter forms its next count with and without a spend ahead of the
+late spend from the snoop answer pick, which keeps its path at +152.2 ps. Before that the same run
+left it at +68.4 ps, under the 94 ps kept.
 
 ``syn/sta_synth.tcl`` writes the worst path of each unit, by its start and end point, to
 ``synth_sta_units.rpt``. Before this margin work the worst endpoints were a request credit counter
@@ -333,27 +321,29 @@ Protocol models
 
 ``make model`` runs both rumur models and prints each one's states and run time. It needs Debian's
 ``rumur`` package, which ``make model`` does not install. Both AMU models finished with no error inside
-the five-minute limit, with 4 threads on a machine shared with a layout run: the protocol model with
-2,850,176 states in 56 s (``make model MODELS="amu_pipeline amu_protocol"`` on the tree before) and the
-pipeline model with 343,776 states in 212 s (``make model MODELS=amu_pipeline`` on this tree). The
+the five-minute limit, with 4 threads on a machine shared with other runs: the protocol model with
+2,850,176 states in 56 s (``make model MODELS="amu_pipeline amu_protocol"`` on an earlier tree, whose
+protocol rules this tree keeps) and the pipeline model with 630,304 states in 252 s (``make model
+MODELS=amu_pipeline`` on this tree, 277 s on a more loaded machine, so with little margin). The
 pipeline model has the snoop's lookup and classify in cycles of their own, forces from the op that
-issues in the classify cycle, lets a fast-path hit take E1 from an op in P2 that is not firm, with at
-most 7 yields in a row and one yield while on a snoop's path, and keeps P2's op and its counts under
-the snoop hold. It gives up a snooped line in the cycle after its answer, as the RTL does from the
-snoop tracker's SENT phase, and sends an eviction a cycle after its line turns Evicting, from the
-eviction request register. Its own snoop bound is 18 cycles, with one competing line. It leaves out
-input values that change nothing, keeps one state of each pair that differs only by a shift of values
-and sequence numbers, and lets another line's release-read hold fall only in the classify cycle of its
-snoop. Deliberate bugs applied to scratch copies were reported: in the release, in the yield (a
-forced op that yields, a yield while a snooped line waits for the pick, a P2 op replaced after a
-yield, an op on a snoop's path that yields twice), in the classify's force (P2's op taken as issued)
-and in the eviction register. Neither model covers the sync engine or power control.
+issues in the classify cycle, lets a fast-path hit take E1 from any claim (the op in P2 or the issue
+hold) for up to HIT_YIELDS cycles in a row with one counter, and gives the op in P2 its turn against
+the hold. It runs at HIT_YIELDS = 2, where its own snoop bound is 27 cycles with one competing line
+(26 fails), and 32 at 3 in a scratch run. With the turn switched off no bound holds. It gives up a
+snooped line in the cycle after its answer, as the RTL does from the snoop tracker's SENT phase, and
+sends an eviction a cycle after its line turns Evicting, from the eviction request register. It
+leaves out input values that change nothing, keeps one state of each pair that differs only by a
+shift of values and sequence numbers, lets another line's release-read hold start only in the
+classify cycle of our snoop and in the cycles in which our forced op meets a firm claim, and leaves
+out the batches, the round-robin turn, side-chain ops and the pick into an empty P2 under the hold.
+Deliberate bugs applied to scratch copies were reported, and every switch set back to a rule from
+before its fix finds its counterexample. Neither model covers the sync engine or power control.
 The section Reductions of *Protocol models* gives the details, and what the pipeline model leaves out.
 
 Layout
 ------
 
-Even at its least sizes the whole top level synthesizes to 58,736 cells (``make gls``, flat), past the
+Even at its least sizes the whole top level synthesizes to 59,131 cells (``make gls``, flat), past the
 40,000 that the flow lays out in one piece on these machines. The execute datapath, the 8-entry ingress
 FIFO, the request table's small arrays (kept in flops below 4,096 bits) and the 561-bit flit registers
 do not shrink with the sizes. ``make pnr`` therefore lays out each unit on its own, from the same ``syn/config.mk`` and
@@ -429,10 +419,10 @@ leave out tap and filler cells.
 
 Figures from ``make pnr`` (run as ``make pnr-unit UNIT=name`` for each unit, one at a time, then
 ``scripts/pnr_report.py`` over the units laid out). Every unit was laid out again for this tree. The line
-directory, the coherent requester, the always-on block, the ingress and the sync engine were laid out
-from this tree's RTL, config and SDC. The datapath block and the request table were laid out from the
-tree before the yield rule change, whose RTL, config and constraints for those two units this tree
-leaves as they were.
+directory and the always-on block were laid out from this tree's RTL, config and SDC. The other five were
+laid out from the tree before the issue-stage change, whose RTL, config and constraints for those units
+this tree leaves as they were (the new package constant and the port's snoop-bound check, which is
+not synthesized, change none of their netlists).
 
 .. list-table::
    :header-rows: 1
@@ -461,20 +451,20 @@ leaves as they were.
      - 27.9 / 0.0
      - 3,714
      - 31.6
-     - 6.7
+     - 6.4
      - pass
    * - always_on
-     - 3,374
-     - 5,809 + 0
-     - 6,512 of 6,512
+     - 3,357
+     - 5,845 + 0
+     - 6,547 of 6,547
      - 0
-     - 570.1 / 0.0
-     - 22.3 / 0.0
-     - 882.2 / 0.0
-     - 34.9 / 0.0
-     - 611
-     - 56.2
-     - 2.6
+     - 517.8 / 0.0
+     - 23.2 / 0.0
+     - 857.6 / 0.0
+     - 35.2 / 0.0
+     - 612
+     - 57.0
+     - 2.3
      - pass
    * - ingress
      - 8,376
@@ -487,7 +477,7 @@ leaves as they were.
      - 48.4 / 0.0
      - 1,315
      - 42.8
-     - 3.9
+     - 3.8
      - pass
    * - req_table
      - 13,201
@@ -500,7 +490,7 @@ leaves as they were.
      - 38.3 / 0.0
      - 1,921
      - 41.7
-     - 4.9
+     - 4.8
      - pass
    * - sync
      - 1,833
@@ -513,20 +503,20 @@ leaves as they were.
      - 37.0 / 0.0
      - 252
      - 44.4
-     - 1.9
+     - 1.6
      - pass
    * - line_dir
-     - 11,711
-     - 13,023 + 0
-     - 13,304 of 13,304
+     - 11,809
+     - 13,135 + 0
+     - 13,415 of 13,415
      - 0
-     - 55.8 / 0.0
-     - 66.1 / 0.0
-     - 699.5 / 0.0
-     - 27.4 / 0.0
-     - 1,670
-     - 43.3
-     - 5.0
+     - 50.4 / 0.0
+     - 67.2 / 0.0
+     - 695.2 / 0.0
+     - 30.0 / 0.0
+     - 1,683
+     - 43.5
+     - 4.7
      - pass
    * - coh_req
      - 13,237
@@ -539,7 +529,7 @@ leaves as they were.
      - 13.3 / 0.0
      - 3,031
      - 50.1
-     - 6.7
+     - 6.3
      - pass
 
 
@@ -581,7 +571,7 @@ Icarus cannot read the RTL (it does not take ``inside``). Neither target runs in
    * - target
      - result
    * - ``make gls``
-     - pass on the netlist of the current RTL (58,736 cells): 33 requests in 377 cycles, every control output known from the first cycle after reset and low in reset
+     - pass on the netlist of the current RTL (59,131 cells): 33 requests in 377 cycles, every control output known from the first cycle after reset and low in reset
    * - ``make gls-rtl``
      - pass on the current RTL: the same 33 requests in 377 cycles, on random initial state (seed 1)
 
@@ -590,8 +580,7 @@ Known issues
 ------------
 
 Tests listed in ``dv/known_issues.list`` run in every ``make test`` and are reported, but do not fail it.
-Of the AMU's tests, ``hit_run_beside_fill``, ``hit_pair_beside_snoop`` and ``hit_beside_snoop_table`` on the base
-build are listed there.
+Of the AMU's tests, ``hit_run_beside_fill`` and ``snoop_trackers_beside_hits`` are listed there.
 
 .. list-table::
    :header-rows: 1
@@ -599,19 +588,21 @@ build are listed there.
    * - item
      - reason
    * - layout
-     - the whole top level is 58,736 cells at its least sizes (``make gls``), so ``make pnr`` lays it out unit by unit, and every unit passes. The glue of ``amu_top`` (clock gates, the drain register and the unit enables) is not laid out, and a unit's inputs are timed against the SDC's port delays and the inner-unit rule, not against its real neighbours. The line store alone missed hold after two attempts and is laid out only with the execute unit
+     - the whole top level is 59,131 cells at its least sizes (``make gls``), so ``make pnr`` lays it out unit by unit, and every unit passes. The glue of ``amu_top`` (clock gates, the drain register and the unit enables) is not laid out, and a unit's inputs are timed against the SDC's port delays and the inner-unit rule, not against its real neighbours. The line store alone missed hold after two attempts and is laid out only with the execute unit
    * - sync engine area
      - 35,592 cells in ``make synth`` (35,654 alone, ``make synth-sync``), against a target of 20,000. The 64 barrier records stay in flops with two read and two write ports, because the op in E2 reads and writes its record in one cycle. The design notes say what moving them to a register file needs
    * - line directory area
      - 202,531 cells in ``make synth``. The tag CAM alone is about 97,000, with its second search port for the snoop lookup, and the line records most of the rest, since a fully associative search of 256 lines keeps them in flops
-   * - snoop bound of 30 cycles
-     - derived in the design notes from the answers ahead of a snoop, and proved only for the snoop windows that fit the formal depths, where two snoops are never outstanding together. The tests saw 18 at most
-   * - hit latency behind table ops
-     - a hit takes E1 from a table op in P2, but an op that has given way to 7 hits in a row keeps it, as do side-chain ops, and so does an op on a snoop's path (the forced op, the fill head of a line a snoop has closed, any op while a snooped line waits for its pick) once it has given way to one fast-path op. A hit that meets such an op joins its chain, and so does a hit in the snoop hold cycle. ``hit_run_beside_fill`` (a run of 12 hits around a Grant whose line has 6 ops waiting) misses with 11 cycles worst, 5 of its 216 hits late. In ``hit_run_behind_table_op`` the first 7 hits of a run on consecutive cycles answer in 6 cycles and the 8th to 12th in 9 to 13. In ``hit_pair_beside_snoop`` on the base build 2 of 456 hits, each the second of a pair, took 9 cycles. In ``hit_beside_snoop_table`` on the base build 9 of 228 hits took 9 cycles, each reaching I2 in the snoop hold cycle, when a dirty snooped line's release read needs the read port that an ADD chain of another line takes every cycle. A single-issue pipeline with one line-store read port cannot serve every such hit in 6 cycles and still issue the table op and keep the snoop bound, and the design notes give the rules and the alternatives rejected
+   * - snoop bound of 256 cycles
+     - hits take the issue slot ahead of a snooped line's forced op and its release read, so the bound is a count of the cycles that runs of up to 7 hits leave, derived in the design notes. An abstract model of those cycles, searched at random, found 147 at worst, and the tests saw 41. A snoop with one issue slot cannot be held to the 32 cycles the design started from while every hit of such a run answers in 6 (design review, D6). The bound is proved only for one line in the snoop windows that fit the formal depths, where no hit meets a snoop. Serving the snoops' work in the order of their arrival, rather than in batches and turns, would cut the count, as the review of the plan found
+   * - ops of other lines beside snoops and runs of hits
+     - with hits in runs of 7 one free cycle apart and the home spending every snoop credit at once, the snooped lines' forced ops, release reads and refetch fills take most of the cycles the hits leave. The round robin takes every fourth pick, so an op of another line is always issued, but ``snoop_trackers_beside_hits`` saw ops wait up to 483 cycles on the default build, against its limit of 400, and 979 on the base build with seed 1 (37 with the base build's listed seed 2)
+   * - hit latency in long runs
+     - every claim on E1 gives way to up to 7 hits in a row and is then firm. The 8th and later hit of a longer run joins its chain. ``hit_run_beside_fill`` (a run of 12 hits around a Grant whose line has 6 ops waiting) misses with 11 cycles worst, 5 of its 216 hits late. In ``hit_run_behind_table_op`` the first 7 hits of a run on consecutive cycles answer in 6 cycles and the 8th to 12th in 9 to 13. Eight request credits carry a request every cycle, so a pipeline that issues one op per cycle cannot serve every hit of such a run in 6 cycles and still issue the waiting work
    * - cases seen only in part
-     - ``request_no_credit`` cannot see at the ports whether the ingress FIFO has a free entry, except in the link-up cycle and in a drained unit. ``side_chain_meets_p2``, ``hit_run_behind_table_op`` and ``snoop_before_stale_writeback`` infer P2 and the evictor's choice from response and port timing, since they see only the ports. ``snoop_meets_eviction_placed`` starts every round from a reset unit with freshly filled lines, so it does not see an eviction among traffic to other lines, and in none of its rounds is an op performed before the release. In ``snoop_before_stale_writeback`` the competing requester's write always came before the stale WriteBack was dropped, and only the word it writes tells a refetch from a stale copy. The forward-progress count's boundary is pinned by ``snoop_progress_boundary``'s own count from the ports. The reference model's check alone does not see its count moved a cycle, because the unit returns no request credit three cycles after a snoop. ``snoop_during_drain`` and ``snoop_grantack_contention`` check the 30-cycle bound and nothing tighter, since the specification states nothing tighter. With a SnpResp held back for queued GrantAcks, or for victim reads, in a copy of the RTL, the test aimed at that case failed on the default build and passed on the small build against the 25-cycle bound stated before hits could take E1 from a snoop's ops, because on the small build at most 4 GrantAcks queue and victim reads are too sparse to push an answer past it. It was not repeated against 30 cycles. The return of the request credits after link-up is checked only in ``reset_first_cycle``
+     - ``request_no_credit`` cannot see at the ports whether the ingress FIFO has a free entry, except in the link-up cycle and in a drained unit. ``side_chain_meets_p2``, ``hit_run_behind_table_op`` and ``snoop_before_stale_writeback`` infer P2 and the evictor's choice from response and port timing, since they see only the ports. ``snoop_meets_eviction_placed`` starts every round from a reset unit with freshly filled lines, so it does not see an eviction among traffic to other lines, and in none of its rounds is an op performed before the release. In ``snoop_before_stale_writeback`` the competing requester's write always came before the stale WriteBack was dropped, and only the word it writes tells a refetch from a stale copy. The forward-progress count's boundary is pinned by ``snoop_progress_boundary``'s own count from the ports. The reference model's check alone does not see its count moved a cycle, because the unit returns no request credit three cycles after a snoop. ``snoop_during_drain`` and ``snoop_grantack_contention`` check the stated bound and nothing tighter, since the specification states nothing tighter. With a SnpResp held back for queued GrantAcks, or for victim reads, in a copy of the RTL, the test aimed at that case failed on the default build and passed on the small build against the 25-cycle bound stated before hits could take E1 from a snoop's ops, because on the small build at most 4 GrantAcks queue and victim reads are too sparse to push an answer past it. It was not repeated against the present bound, which is far looser. The return of the request credits after link-up is checked only in ``reset_first_cycle``
    * - pipeline model blind spots
-     - the pipeline model cannot see the forwarding priority among E3, E4 and E5, nor the tracker's rule that takes P2's op as one that may issue in the classify cycle, since it answers from the cycle after the close at the earliest. Another line's release-read hold falls only in the classify cycle of its snoop, because a hold in any cycle took 460 s, past the limit (it passed with a bound of 19). It catches a P2 op lost after a yield only through a cover that is then not hit. It takes no eviction in any snoop lookup cycle, where the RTL can evict another line, and of the holds on a SnpResp it models only one competing read grant. These rest on the testbench's forwarding and snoop tests and on the ``FirmNotYielded``, ``YieldKeepsP2`` and ``SnoopDataBehindResp`` assertions
+     - the pipeline model cannot see the forwarding priority among E3, E4 and E5, nor the tracker's rule that takes P2's op as one that may issue in the classify cycle, since it answers from the cycle after the close at the earliest. Another line's release-read hold falls only in the classify cycle of its snoop, because a hold in any cycle took 460 s, past the limit (it passed with a bound of 19). It catches a P2 op lost after a yield only through a cover that is then not hit. It takes no eviction in any snoop lookup cycle, where the RTL can evict another line, and of the holds on a SnpResp it models only one competing read grant. These rest on the testbench's forwarding and snoop tests and on the ``FirmClaimWins``, ``YieldKeepsP2`` and ``SnoopDataBehindResp`` assertions
    * - drain of a few idle lines
      - the evictor's sweep gives back about one line per 32 cycles when few lines are held (``drain_idle_lines``). No drain time is specified
    * - mutants

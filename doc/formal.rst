@@ -231,8 +231,16 @@ Property 4, snoop bound
 ``snoop_answered_in_time``: the answer to a Snoop is valid on SRSP at most
 30 cycles after the Snoop was valid on SNP. The harness counts the cycles
 since the Snoop in which we held an SRSP credit, which is how the
-specification adds the cycles in which an SRSP beat waits for a credit. The
-bound is the specification's figure (``SNOOP_BOUND``).
+specification adds the cycles in which an SRSP beat waits for a credit.
+
+The specification states 256 cycles, most of which cover hits to other lines
+that take the issue slot from the snooped line's op and its release read. The
+snoop tasks address one line, so no request of another line reaches the fast
+path there, and their opcodes and aligned sizes give no decode errors. No
+claim on E1 gives way in these tasks, and they hold the snoop to 30 cycles
+(``SNOOP_BOUND``), a tighter figure than the specification's that keeps the
+depths within reach. The 256 cycles are derived in the design notes (Budgets)
+and checked in simulation, where the same property runs at 256 cycles.
 
 With credits held, a Snoop valid in cycle s fails the check in cycle s + 30
 if it is still unanswered, so a proof checks that Snoop only when cycle
@@ -401,18 +409,15 @@ Why each depth covers its property:
 The checks are live at these depths. With ``SNOOP_BOUND`` set to 10 by hand,
 ``snoop_fill`` fails ``snoop_answered_in_time`` in cycle 27.
 
-The times are from one run of ``make formal JOBS=2`` on this tree, two tasks
-at a time on the eight cores of a machine that was running a layout on four
-of them. The whole target took 626 s. ``snoop_held`` took 405 s and
-``snoop_fill`` 298 s. The other tasks took 27 s to 164 s each. Wall time
-counts from the start of the task's own sby run and includes about 20 s of
-model building. Two earlier runs, on the first version of the yield rule
-with a snoop's classified op on its path, took 766 s and 804 s with
-``snoop_held`` at 765 s and 804 s, under a heavier load.
+The times are from the CI run of this tree, eight tasks at once on the eight
+cores of the machine. The whole target took 527 s. ``snoop_held`` took 526 s
+and ``snoop_fill`` 358 s. The other tasks took 19 s to 143 s each. Wall time counts from the start of the task's own sby run
+and includes about 20 s of model building. Runs of the two snoop tasks alone,
+two at a time on a machine running layouts, took 721 s to 771 s each.
 
 Every task has a time-out of 1,800 s in ``formal/amu.sby`` and must finish
-within half of it. The longest, ``snoop_held``, took 405 s in the run above
-and up to 804 s under load, which leaves little margin. Its last two steps
+within half of it. The longest, ``snoop_held``, took 526 s in the run above
+and up to 771 s under load, which leaves little margin. Its last two steps
 take most of that, so a deeper held proof is unlikely to stay within half
 its time-out. A time-out
 counts from the start of its sby run, which is why each task is a run of its
@@ -429,6 +434,10 @@ What the proofs leave out
   snoop. Up to four snoops contend in the unit, and the specification derives
   its bound from that case. The ``snoop_bound`` test measures those cases in
   simulation, and the bound assertion runs in every test.
+- Hits and side-chain ops beside a snoop, which take the issue slot from its
+  forced op and its release read. They need a second line or a decode error.
+  ``hit_run_beside_snoop`` and ``snoop_trackers_beside_hits`` aim at these
+  cases in simulation.
 - A clean snoop answer held back by a younger SnpRespData. The snoop tasks
   address one line and allow one unanswered Snoop per line, so two snoops are
   never outstanding together at any depth. The ``snoop_answer_order`` test
@@ -474,7 +483,7 @@ per 16-bit lane and the number of give-backs its line has seen.
        ``SnoopAnswerMatchesLine`` and ``GivenDataMatchesWrites`` (every lane
        given back is the granted value or the result of its last write)
    * - 4
-     - ``SnoopAnsweredInTime``, 30 cycles plus the cycles without an SRSP
+     - ``SnoopAnsweredInTime``, 256 cycles plus the cycles without an SRSP
        credit
 
 The simulation home lets a competing requester write a line while we do not
@@ -493,10 +502,10 @@ assertion fired. Together they checked 525,599 responses, 9,358
 same-address pairs, 106,324 give-backs and 37,631 snoop answers. The
 ``snoop_bound`` test measured 16 cycles at the default sizes and 13 at the
 small ones, against the bound of 25 that held then. These runs predate the
-30-cycle bound and the rule by which hits take E1 beside snoops (Tresco-AMU
+present bound and the rule by which hits take E1 beside snoops (Tresco-AMU
 design notes, Hits beside fills and snoops), and their counts were not
 taken again. In the CI run of this tree every top-level test ran with the
-properties bound at the 30-cycle bound, and none fired.
+properties bound at the 256-cycle bound, and none fired.
 After the merge of the area cuts from the main branch the small build was
 built again and six of its tests (``random``, ``snoop_bound``,
 ``evict_hits``, ``snoop_crosses_writeback``, ``drain`` and ``fp_random``)
